@@ -15,6 +15,10 @@ synth:
 	@grep -E "^(tns max|wns max|worst slack max|clk period_min)" $(REPORT)/2_floorplan_final.rpt \
 	  || (echo "missing timing report"; exit 1)
 
+# layout at the reduced size named in config.mk
+PNR = $(ORFS) DESIGN_NICKNAME=gly_top_small
 pnr:
 	@test -d $(FLOW_HOME) || (echo "missing OpenROAD flow at $(FLOW_HOME)"; exit 1)
-	$(ORFS) > $(BUILD)/pnr.log 2>&1 || (tail -30 $(BUILD)/pnr.log; exit 1)
+	@mkdir -p $(BUILD)
+	$(PNR) > $(BUILD)/pnr.log 2>&1 || (tail -30 $(BUILD)/pnr.log; exit 1)
+	bash check_pnr.sh $(BUILD)

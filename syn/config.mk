@@ -5,7 +5,7 @@ export DESIGN_NICKNAME ?= gly_top
 export PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell sed -e 's/\#.*//' $(PROJECT_ROOT)/rtl/gly.f))
 export VERILOG_DEFINES = -DGLY_ASAP7_MACROS
-export VERILOG_TOP_PARAMS ?=
+
 export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -25,3 +25,13 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# the layout runs at one rank of four groups of four bits, because the
+# default build is far above what the flow routes in one piece here
+ifeq ($(DESIGN_NICKNAME),gly_top_small)
+export VERILOG_TOP_PARAMS = RANKS 1 GROUPS 4 GROUP_BITS 4 FINE_W 6
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.55
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 20
+endif
