@@ -18,6 +18,9 @@ rtl/gly_regs_cfg.sv
 rtl/gly_regs.sv
 rtl/gly_seq_timer.sv
 rtl/gly_seq_lat.sv
+rtl/gly_seq_evt.sv
+rtl/gly_seq_run.sv
+rtl/gly_seq_settle.sv
 rtl/gly_seq.sv
 rtl/gly_cmd_ledger.sv
 rtl/gly_cmd_wdata.sv

@@ -28,30 +28,28 @@ module gly_seq
   localparam logic [PROG_IDX_W-1:0] LAST_ENTRY = PROG_IDX_W'(PROG_ENTRIES - 1);
   localparam logic [2:0] LAST_PHASE = 3'd7;
 
+  // settle and tracking run in the hand-off controller while the sequencer waits in ST_SETTLE
   typedef enum logic [4:0] {
-    ST_IDLE,
-    ST_RANK,
-    ST_DISPATCH,
-    ST_STEP,
-    ST_MID,
-    ST_EXIT,
-    ST_POST,
-    ST_BASELINE,
-    ST_DONE,
-    ST_JOB,
-    ST_WINDOW,
-    ST_FILL,
-    ST_ENGINE,
-    ST_POSITION,
-    ST_LAT_PHASE,
-    ST_LAT_NEXT,
-    ST_LAT_EVAL,
-    ST_SETTLE_RANK,
-    ST_SETTLE,
-    ST_TRACK,
-    ST_TRACK_DRAIN,
-    ST_CLEAN_STOP,
-    ST_CLEAN_DRAIN
+    ST_IDLE = 5'd0,
+    ST_RANK = 5'd1,
+    ST_DISPATCH = 5'd2,
+    ST_STEP = 5'd3,
+    ST_MID = 5'd4,
+    ST_EXIT = 5'd5,
+    ST_POST = 5'd6,
+    ST_BASELINE = 5'd7,
+    ST_DONE = 5'd8,
+    ST_JOB = 5'd9,
+    ST_WINDOW = 5'd10,
+    ST_FILL = 5'd11,
+    ST_ENGINE = 5'd12,
+    ST_POSITION = 5'd13,
+    ST_LAT_PHASE = 5'd14,
+    ST_LAT_NEXT = 5'd15,
+    ST_LAT_EVAL = 5'd16,
+    ST_SETTLE = 5'd18,
+    ST_CLEAN_STOP = 5'd21,
+    ST_CLEAN_DRAIN = 5'd22
   } state_e;
 
   state_e state;
@@ -87,18 +85,12 @@ module gly_seq
   // job and window requests
   logic job_valid;
   logic job_active;
-  logic job_done_seen;
   job_kind_e job_kind;
-  logic [TBL_IDX_W-1:0] job_tbl_start;
   logic [TBL_IDX_W:0] job_tbl_count;
-  logic job_restart;
-  logic [5:0] job_count;
-  logic job_stop;
   state_e job_return;
   state_e win_return;
   logic win_req;
   logic settle_req;
-  logic next_settle_req;
   logic job_accept;
   logic job_finished;
 
@@ -141,42 +133,29 @@ module gly_seq
   // timers
   logic step_restart;
   logic step_expired;
-  logic cleanup_restart;
-  logic cleanup_expired;
 
   // events
   logic enter_cleanup;
   logic step_end_now;
   logic settle_fail;
-  logic busy;
   logic next_busy;
   logic stuck;
   logic tracking;
-  logic step_end;
-  step_status_e step_status;
-  logic prog_end;
-  logic ev_item_fail;
-  logic ev_step_fail;
-  logic ev_timeout;
-  logic ev_aborted;
   logic ev_stuck;
-  logic [31:0] fail_info;
-  logic grp_fail_we;
-  logic [RANK_W-1:0] grp_fail_rank;
-  logic [4:0] grp_fail_group;
   logic track;
   logic win_tracking;
   logic trk_settle_start;
   logic trk_baseline;
+  logic handoff_start;
+  logic handoff_abort;
+  logic handoff_ranking;
+  logic handoff_settling;
+  logic handoff_done;
+  logic handoff_tracking;
+  logic rank_take;
   logic settle_start_q;
   logic settle_abort_q;
   logic baseline_q;
-  logic [4:0] fail_group;
-
-  function automatic logic [31:0] fail_word(input logic [7:0] item, input logic is_group,
-                                            input logic [RANK_W-1:0] rank, input step_type_e step);
-    return {16'd0, step, rank, 1'b0, is_group, item};
-  endfunction
 
   // next enabled rank at or above the cursor
   always_comb begin
@@ -199,16 +178,11 @@ module gly_seq
   assign eng_done = use_eye ? step_eye.done : step_lvl.done;
   assign eng_status = use_eye ? step_eye.status : step_lvl.status;
 
-  assign fail_group = step_eye.fail_valid ? step_eye.fail_group : step_lvl.fail_group;
-
-  assign job_accept = job_valid && job.ready;
-  assign job_finished = job_done_seen && (gap == '0) && cres.idle;
-
   // control
   always_comb begin
     next_state = state;
     next_status = status;
-    next_settle_req = settle_req;
+    handoff_start = 1'b0;
     load_job = 1'b0;
     load_kind = JOB_TABLE;
     load_start = '0;
@@ -227,10 +201,8 @@ module gly_seq
     lat_finish = 1'b0;
     eng_start = 1'b0;
     eng_pos_req = 1'b0;
-    trk_settle_start = 1'b0;
     trk_baseline = 1'b0;
     step_end_now = 1'b0;
-    settle_fail = 1'b0;
 
     case (state)
       ST_IDLE: begin
@@ -242,10 +214,9 @@ module gly_seq
       ST_RANK: begin
         if (rank_found) begin
           next_state = ST_DISPATCH;
-        end else if (cfg.settle_en) begin
-          next_state = ST_SETTLE_RANK;
-        end else if (cfg.trk_en) begin
-          next_state = ST_TRACK;
+        end else if (cfg.settle_en || cfg.trk_en) begin
+          next_state = ST_SETTLE;
+          handoff_start = 1'b1;
         end else begin
           next_state = ST_IDLE;
         end
@@ -417,41 +388,10 @@ module gly_seq
         end
       end
 
-      // settle
-      ST_SETTLE_RANK: begin
-        if (rank_found) begin
-          next_state = ST_SETTLE;
-          step_restart = 1'b1;
-          trk_settle_start = 1'b1;
-        end else if (cfg.trk_en) begin
-          next_state = ST_TRACK;
-        end else begin
-          next_state = ST_IDLE;
-        end
-      end
-
+      // settle and tracking
       ST_SETTLE: begin
-        if (trk.settle_done) begin
-          next_state = ST_SETTLE_RANK;
-          next_settle_req = 1'b0;
-          settle_fail = !trk.settle_ok;
-        end else if (win.done || trk.busy || !cres.idle) begin
-          next_settle_req = 1'b0;
-        end else if (!settle_req && code.dirty_any && !trk.busy && cres.idle && !win.busy &&
-                     (gap == '0)) begin
-          next_settle_req = 1'b1;
-        end
-      end
-
-      // tracking
-      ST_TRACK: begin
-        if (!cfg.trk_en) begin
-          next_state = ST_TRACK_DRAIN;
-        end
-      end
-
-      ST_TRACK_DRAIN: begin
-        if ((gap == '0) && !trk.busy && !win.busy) begin
+        step_restart = rank_take;
+        if (handoff_done) begin
           next_state = ST_IDLE;
         end
       end
@@ -502,13 +442,12 @@ module gly_seq
     if (in_step && (cfg.abort || step_expired)) begin
       enter_cleanup = 1'b1;
     end else if (cfg.abort && ((state == ST_RANK) || (state == ST_DISPATCH) ||
-                               (state == ST_DONE) || (state == ST_SETTLE_RANK))) begin
+                               (state == ST_DONE) || ((state == ST_SETTLE) && handoff_ranking))) begin
       enter_cleanup = 1'b1;
     end
     if (enter_cleanup) begin
       next_state = ST_CLEAN_STOP;
       next_status = cfg.abort ? SST_ABORTED : SST_TIMEOUT;
-      next_settle_req = 1'b0;
       step_end_now = in_step && (state != ST_SETTLE);
       load_job = 1'b0;
       load_win_return = 1'b0;
@@ -517,18 +456,18 @@ module gly_seq
       eng_pos_req = 1'b0;
       lat_clear = 1'b0;
       lat_finish = 1'b0;
-      trk_settle_start = 1'b0;
+      handoff_start = 1'b0;
       trk_baseline = 1'b0;
-      settle_fail = 1'b0;
     end
   end
 
-  assign in_step = !cleaning && (state inside {ST_STEP, ST_MID, ST_EXIT, ST_POST, ST_BASELINE, ST_JOB,
-                                               ST_WINDOW, ST_FILL, ST_ENGINE, ST_POSITION,
-                                               ST_LAT_PHASE, ST_LAT_NEXT, ST_LAT_EVAL, ST_SETTLE});
-  assign cleanup_restart = enter_cleanup;
+  assign in_step = !cleaning && ((state inside {ST_STEP, ST_MID, ST_EXIT, ST_POST, ST_BASELINE, ST_JOB,
+                                                ST_WINDOW, ST_FILL, ST_ENGINE, ST_POSITION,
+                                                ST_LAT_PHASE, ST_LAT_NEXT, ST_LAT_EVAL}) ||
+                                 ((state == ST_SETTLE) && handoff_settling));
+  assign handoff_abort = enter_cleanup && (state == ST_SETTLE);
   assign eng_abort = enter_cleanup && engine_live && !eng_done;
-  assign next_busy = !(next_state inside {ST_IDLE, ST_TRACK, ST_TRACK_DRAIN});
+  assign next_busy = !((next_state == ST_IDLE) || ((next_state == ST_SETTLE) && handoff_tracking));
 
   // state and program position
   always_ff @(posedge clk) begin
@@ -558,7 +497,7 @@ module gly_seq
         rank_cursor <= '0;
       end else if ((state == ST_RANK) && !rank_found) begin
         rank_cursor <= '0;
-      end else if (((state == ST_RANK) || (state == ST_SETTLE_RANK)) && rank_found) begin
+      end else if (((state == ST_RANK) || rank_take) && rank_found) begin
         rank_cursor <= {1'b0, rank_pick} + CURSOR_W'(1);
         cur_rank <= rank_pick;
       end
@@ -572,7 +511,7 @@ module gly_seq
       if (state == ST_DISPATCH) begin
         entry <= next_entry;
         cur_step <= next_entry.kind;
-      end else if (state == ST_SETTLE_RANK) begin
+      end else if ((state == ST_SETTLE) && handoff_ranking) begin
         cur_step <= STEP_END;
       end
 
@@ -587,9 +526,6 @@ module gly_seq
   // step flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cleaning <= 1'b0;
-      clean_exit <= 1'b0;
-      exit_done <= 1'b0;
       first_traffic <= 1'b0;
       use_eye <= 1'b0;
       engine_started <= 1'b0;
@@ -597,25 +533,9 @@ module gly_seq
       restore_pending <= 1'b0;
       restore_fill <= 1'b0;
     end else begin
-      if (enter_cleanup) begin
-        cleaning   <= 1'b1;
-        clean_exit <= in_step && (state != ST_SETTLE);
-      end else if (next_state == ST_IDLE) begin
-        cleaning   <= 1'b0;
-        clean_exit <= 1'b0;
-      end
-
-      if (state == ST_STEP) begin
-        exit_done <= 1'b0;
-      end else if ((state == ST_JOB) && job_finished && (job_return == ST_POST)) begin
-        exit_done <= 1'b1;
-      end else if ((state == ST_EXIT) && (entry.exit_count == '0)) begin
-        exit_done <= 1'b1;
-      end
-
       if (state == ST_STEP) begin
         first_traffic <= 1'b1;
-      end else if (job_accept && job_restart) begin
+      end else if (job_accept && job.restart) begin
         first_traffic <= 1'b0;
       end
 
@@ -646,53 +566,19 @@ module gly_seq
     end
   end
 
-  // job port, held until accepted
+  // return states of jobs and windows
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      job_valid <= 1'b0;
-      job_active <= 1'b0;
-      job_done_seen <= 1'b0;
-      job_kind <= JOB_TABLE;
-      job_tbl_start <= '0;
-      job_tbl_count <= '0;
-      job_restart <= 1'b0;
-      job_count <= '0;
       job_return <= ST_IDLE;
       win_return <= ST_IDLE;
-      job_stop <= 1'b0;
     end else begin
-      if ((next_state == ST_JOB) && (state != ST_JOB)) begin
-        job_valid <= 1'b1;
-      end else if (job.ready) begin
-        job_valid <= 1'b0;
-      end
-
-      if (job_accept) begin
-        job_active <= 1'b1;
-      end else if (job.done) begin
-        job_active <= 1'b0;
-      end
-
-      if ((next_state == ST_JOB) && (state != ST_JOB)) begin
-        job_done_seen <= 1'b0;
-      end else if (job.done && (job_active || job_accept)) begin
-        job_done_seen <= 1'b1;
-      end
-
       if (load_job) begin
-        job_kind <= load_kind;
-        job_tbl_start <= load_start;
-        job_tbl_count <= load_tbl_count;
-        job_count <= load_count;
-        job_restart <= (load_kind != JOB_TABLE) && first_traffic;
         job_return <= load_return;
       end
 
       if (load_win_return) begin
         win_return <= load_win_state;
       end
-
-      job_stop <= (next_state == ST_CLEAN_STOP) && (job_valid || job_active);
     end
   end
 
@@ -700,16 +586,8 @@ module gly_seq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       win_req <= 1'b0;
-      settle_req <= 1'b0;
-      track <= 1'b0;
-      win_tracking <= 1'b0;
-      tracking <= 1'b0;
     end else begin
-      settle_req <= next_settle_req && (next_state == ST_SETTLE);
-      win_req <= (next_state == ST_WINDOW) || (next_settle_req && (next_state == ST_SETTLE));
-      track <= next_state == ST_TRACK;
-      win_tracking <= next_state == ST_TRACK;
-      tracking <= (next_state == ST_TRACK) || (next_state == ST_TRACK_DRAIN);
+      win_req <= next_state == ST_WINDOW;
     end
   end
 
@@ -742,61 +620,6 @@ module gly_seq
     end
   end
 
-  // events
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      busy <= 1'b0;
-      stuck <= 1'b0;
-      step_end <= 1'b0;
-      step_status <= SST_NONE;
-      prog_end <= 1'b0;
-      ev_item_fail <= 1'b0;
-      ev_step_fail <= 1'b0;
-      ev_timeout <= 1'b0;
-      ev_aborted <= 1'b0;
-      ev_stuck <= 1'b0;
-      fail_info <= '0;
-      grp_fail_we <= 1'b0;
-      grp_fail_rank <= '0;
-      grp_fail_group <= '0;
-    end else begin
-      busy <= next_busy;
-      prog_end <= busy && !next_busy;
-
-      step_end <= step_end_now;
-      if (step_end_now) begin
-        step_status <= next_status;
-      end
-
-      ev_item_fail <= (step_end_now && (next_status == SST_ITEM_FAIL)) || settle_fail;
-      ev_step_fail <= step_end_now && (next_status == SST_STEP_FAIL);
-      ev_timeout <= enter_cleanup && (next_status == SST_TIMEOUT);
-      ev_aborted <= enter_cleanup && (next_status == SST_ABORTED);
-
-      ev_stuck <= 1'b0;
-      if (next_state == ST_IDLE) begin
-        stuck <= 1'b0;
-      end else if (cleaning && cleanup_expired && !stuck) begin
-        stuck <= 1'b1;
-        ev_stuck <= 1'b1;
-      end
-
-      grp_fail_we <= step_eye.fail_valid || step_lvl.fail_valid;
-      grp_fail_rank <= cur_rank;
-      grp_fail_group <= fail_group;
-
-      if (step_eye.fail_valid || step_lvl.fail_valid) begin
-        fail_info <= fail_word(8'(fail_group), 1'b1, cur_rank, cur_step);
-      end else if (step_end_now && (cur_step == STEP_LATENCY) && (next_status == SST_STEP_FAIL)) begin
-        fail_info <= fail_word(lat.arrived, 1'b0, cur_rank, cur_step);
-      end else if (step_end_now && !((next_status == SST_OK) || (next_status == SST_ITEM_FAIL))) begin
-        fail_info <= fail_word(8'd0, 1'b0, cur_rank, cur_step);
-      end else if (settle_fail) begin
-        fail_info <= fail_word(8'd0, 1'b0, cur_rank, STEP_END);
-      end
-    end
-  end
-
   gly_seq_timer #(
       .WIDTH(32)
   ) u_step_timer (
@@ -807,14 +630,89 @@ module gly_seq
       .expired(step_expired)
   );
 
-  gly_seq_timer #(
-      .WIDTH(16)
-  ) u_cleanup_timer (
+  gly_seq_evt u_evt (
       .clk(clk),
       .rst_n(rst_n),
-      .restart(cleanup_restart),
-      .limit(cfg.cleanup_timeout),
-      .expired(cleanup_expired)
+      .next_busy(next_busy),
+      .step_end_now(step_end_now),
+      .next_status(next_status),
+      .enter_cleanup(enter_cleanup),
+      .settle_fail(settle_fail),
+      .eye_fail_valid(step_eye.fail_valid),
+      .eye_fail_group(step_eye.fail_group),
+      .lvl_fail_valid(step_lvl.fail_valid),
+      .lvl_fail_group(step_lvl.fail_group),
+      .lat_arrived(lat.arrived),
+      .cur_rank(cur_rank),
+      .cur_step(cur_step),
+      .prog_idx(prog_idx),
+      .tracking(tracking),
+      .stuck(stuck),
+      .ev_stuck(ev_stuck),
+      .evt(evt)
+  );
+
+  gly_seq_run u_run (
+      .clk(clk),
+      .rst_n(rst_n),
+      .launch((next_state == ST_JOB) && (state != ST_JOB)),
+      .load_job(load_job),
+      .load_kind(load_kind),
+      .load_start(load_start),
+      .load_tbl_count(load_tbl_count),
+      .load_count(load_count),
+      .first_traffic(first_traffic),
+      .stopping(next_state == ST_CLEAN_STOP),
+      .gap_zero(gap == '0),
+      .reads_idle(cres.idle),
+      .job_valid(job_valid),
+      .job_active(job_active),
+      .job_accept(job_accept),
+      .job_finished(job_finished),
+      .job_kind(job_kind),
+      .job_tbl_count(job_tbl_count),
+      .enter_cleanup(enter_cleanup),
+      .clean_body(in_step && (state != ST_SETTLE)),
+      .going_idle(next_state == ST_IDLE),
+      .step_begin(state == ST_STEP),
+      .exit_finished((state == ST_JOB) && job_finished && (job_return == ST_POST)),
+      .exit_empty((state == ST_EXIT) && (entry.exit_count == '0)),
+      .cleanup_timeout(cfg.cleanup_timeout),
+      .cleaning(cleaning),
+      .clean_exit(clean_exit),
+      .exit_done(exit_done),
+      .stuck(stuck),
+      .ev_stuck(ev_stuck),
+      .job(job),
+      .cur_rank(cur_rank)
+  );
+
+  gly_seq_settle u_settle (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(handoff_start),
+      .abort(handoff_abort),
+      .settle_en(cfg.settle_en),
+      .trk_en(cfg.trk_en),
+      .rank_found(rank_found),
+      .rank_take(rank_take),
+      .ranking(handoff_ranking),
+      .settling(handoff_settling),
+      .done(handoff_done),
+      .next_tracking(handoff_tracking),
+      .settle_fail(settle_fail),
+      .trk_busy(trk.busy),
+      .trk_settle_done(trk.settle_done),
+      .trk_settle_ok(trk.settle_ok),
+      .reads_idle(cres.idle),
+      .dirty_any(code.dirty_any),
+      .win_busy(win.busy),
+      .win_done(win.done),
+      .trk_settle_start(trk_settle_start),
+      .settle_req(settle_req),
+      .track(track),
+      .win_tracking(win_tracking),
+      .tracking(tracking)
   );
 
   gly_seq_lat #(
@@ -836,34 +734,6 @@ module gly_seq
   );
 
   // outputs
-  assign evt.busy = busy;
-  assign evt.tracking = tracking;
-  assign evt.stuck = stuck;
-  assign evt.prog_idx = prog_idx;
-  assign evt.cur_rank = cur_rank;
-  assign evt.cur_step = cur_step;
-  assign evt.step_end = step_end;
-  assign evt.step_status = step_status;
-  assign evt.prog_end = prog_end;
-  assign evt.ev_item_fail = ev_item_fail;
-  assign evt.ev_step_fail = ev_step_fail;
-  assign evt.ev_timeout = ev_timeout;
-  assign evt.ev_aborted = ev_aborted;
-  assign evt.ev_stuck = ev_stuck;
-  assign evt.fail_info = fail_info;
-  assign evt.grp_fail_we = grp_fail_we;
-  assign evt.grp_fail_rank = grp_fail_rank;
-  assign evt.grp_fail_group = grp_fail_group;
-
-  assign job.valid = job_valid;
-  assign job.kind = job_kind;
-  assign job.rank = cur_rank;
-  assign job.tbl_start = job_tbl_start;
-  assign job.tbl_count = job_tbl_count;
-  assign job.restart = job_restart;
-  assign job.count = job_count;
-  assign job.stop = job_stop;
-
   assign lat.clear = lat_clear_q;
   assign lat.phase = phase;
   assign lat.finish = lat_finish_q;
@@ -879,7 +749,7 @@ module gly_seq
   assign step_lvl.pos_req = lvl_pos_req;
   assign step_lvl.abort = lvl_abort;
 
-  assign win.req = win_req;
+  assign win.req = win_req || settle_req;
   assign win.tracking = win_tracking;
 
   assign trk.settle_start = settle_start_q;

@@ -1,0 +1,145 @@
+module gly_seq_settle
+  import gly_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // control from the step sequencer
+    input  logic start,
+    input  logic abort,
+    input  logic settle_en,
+    input  logic trk_en,
+    input  logic rank_found,
+    output logic rank_take,
+    output logic ranking,
+    output logic settling,
+    output logic done,
+    output logic next_tracking,
+    output logic settle_fail,
+
+    // tracking unit and windows
+    input  logic trk_busy,
+    input  logic trk_settle_done,
+    input  logic trk_settle_ok,
+    input  logic reads_idle,
+    input  logic dirty_any,
+    input  logic win_busy,
+    input  logic win_done,
+    output logic trk_settle_start,
+    output logic settle_req,
+    output logic track,
+    output logic win_tracking,
+    output logic tracking
+);
+
+  localparam logic [1:0] LAG = 2'd2;
+
+  typedef enum logic [2:0] {
+    HO_IDLE,
+    HO_SETTLE_RANK,
+    HO_SETTLE,
+    HO_TRACK,
+    HO_TRACK_DRAIN
+  } handoff_e;
+
+  handoff_e state;
+  handoff_e next_state;
+  logic next_settle_req;
+  logic [1:0] gap;
+
+  always_comb begin
+    next_state = state;
+    next_settle_req = settle_req;
+    trk_settle_start = 1'b0;
+    rank_take = 1'b0;
+    settle_fail = 1'b0;
+
+    case (state)
+      HO_IDLE: begin
+        if (start) begin
+          next_state = settle_en ? HO_SETTLE_RANK : HO_TRACK;
+        end
+      end
+
+      // settle
+      HO_SETTLE_RANK: begin
+        if (rank_found) begin
+          next_state = HO_SETTLE;
+          rank_take = 1'b1;
+          trk_settle_start = 1'b1;
+        end else if (trk_en) begin
+          next_state = HO_TRACK;
+        end else begin
+          next_state = HO_IDLE;
+        end
+      end
+
+      HO_SETTLE: begin
+        if (trk_settle_done) begin
+          next_state = HO_SETTLE_RANK;
+          next_settle_req = 1'b0;
+          settle_fail = !trk_settle_ok;
+        end else if (win_done || trk_busy || !reads_idle) begin
+          next_settle_req = 1'b0;
+        end else if (!settle_req && dirty_any && !trk_busy && reads_idle && !win_busy &&
+                     (gap == '0)) begin
+          next_settle_req = 1'b1;
+        end
+      end
+
+      // tracking
+      HO_TRACK: begin
+        if (!trk_en) begin
+          next_state = HO_TRACK_DRAIN;
+        end
+      end
+
+      HO_TRACK_DRAIN: begin
+        if ((gap == '0) && !trk_busy && !win_busy) begin
+          next_state = HO_IDLE;
+        end
+      end
+
+      default: begin
+        next_state = HO_IDLE;
+      end
+    endcase
+
+    if (abort) begin
+      next_state = HO_IDLE;
+      next_settle_req = 1'b0;
+      trk_settle_start = 1'b0;
+      settle_fail = 1'b0;
+    end
+  end
+
+  assign ranking = state == HO_SETTLE_RANK;
+  assign settling = state == HO_SETTLE;
+  assign done = (state != HO_IDLE) && (next_state == HO_IDLE) && !abort;
+  assign next_tracking = (next_state == HO_TRACK) || (next_state == HO_TRACK_DRAIN);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= HO_IDLE;
+      gap <= '0;
+      settle_req <= 1'b0;
+      track <= 1'b0;
+      win_tracking <= 1'b0;
+      tracking <= 1'b0;
+    end else begin
+      state <= next_state;
+
+      if (next_state != state) begin
+        gap <= LAG;
+      end else if (gap != '0) begin
+        gap <= gap - 2'd1;
+      end
+
+      settle_req <= next_settle_req && (next_state == HO_SETTLE);
+      track <= next_state == HO_TRACK;
+      win_tracking <= next_state == HO_TRACK;
+      tracking <= (next_state == HO_TRACK) || (next_state == HO_TRACK_DRAIN);
+    end
+  end
+
+endmodule
