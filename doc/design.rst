@@ -19,7 +19,9 @@ gly_regs    APB4 slave, control and status, interrupts, step program, command
             shadow writes
 gly_seq     program runner per rank, the per-position loop of every sweep,
             the latency step, windows in training, step timeout, abort,
-            cleanup with its own bound, settle and tracking hand-off
+            cleanup with its own bound (job port and cleanup in
+            ``gly_seq_run``), settle, tracking hand-off and restart
+            (``gly_seq_settle``), status events (``gly_seq_evt``)
 gly_cmd     the only master of the command port, command-table jobs, training
             traffic, per-lane PRBS15 write data, the ledger of outstanding
             reads, the clock counter
@@ -29,8 +31,9 @@ gly_cmp     retire of every ledger entry at its due beat, three-stage compare
 gly_eye     read eye at the nominal Vref, the Vref walk, per-group Vref choice,
             write eye
 gly_lvl     write leveling and receive-enable training
-gly_trk     early/late votes, the read PI loop, the oscillator write loop,
-            settle
+gly_trk     early/late votes, the read loop (phase and rate per lane,
+            extrapolated targets), the oscillator write loop (rate per group,
+            extrapolated targets, plausibility check), settle
 gly_upd     shadow and active code arrays, the update handshake, tracking
             limits, clamp
 ==========  ====================================================================
@@ -121,6 +124,12 @@ follows.
 * Eye sweep: every lane has its own run tracker, and the per-group minimum and
   Vref choice take a pipeline stage each.
 * Code readback: the code window read is spread over the APB wait states.
+* Read loop: one lane per cycle through seven stages. The rate times the
+  elapsed clocks and the rate times the lead are multiplies of their own
+  stages, and the lane state sits in two ``gly_ram_sp`` banks, written five
+  clocks after it was read so that the write always meets the other bank.
+* Write loop: one group per cycle through seven stages, with the rate
+  advance, the lead and the gain each multiplied in a stage of their own.
 
 No divide operator is used. Centres use an add and a shift, and register
 addresses use shifts and small constant multiplies.

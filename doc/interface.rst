@@ -298,7 +298,8 @@ step (or its cleanup) has ended. ``IRQ_STATUS.PROG_DONE`` is set at the end.
 While tracking, ``STATUS.BUSY`` is 0 and ``STATUS.TRACKING`` is 1. Clearing
 ``CTRL.TRK_EN`` stops tracking at a safe point: ``STATUS.TRACKING`` stays 1
 until the tracking loops have finished their work in progress and no window
-is open.
+is open. Setting it again restarts tracking through the settle
+step, as "Stopping and restart" describes.
 
 Step program
 ~~~~~~~~~~~~
@@ -535,20 +536,22 @@ Settle step
 ~~~~~~~~~~~
 
 After the program has run for every enabled rank, the settle step refines the
-read codes of each enabled rank, from the lowest, with edge votes on the
-block's own reads. It also removes write drift that built up while later
-ranks trained. Tracking starts from the settled codes.
+read codes of all enabled ranks together with edge votes on the block's own
+reads, and then corrects their write codes from the oscillator. It removes the
+drift that built up while later ranks trained and seeds the rate estimates of
+the tracking loops, so tracking starts from codes at the extrapolated centre.
 
 A vote is taken on every valid transition as defined in "Valid beats and edge
 samples". Votes are kept per (rank, lane), with the rank of a lane taken from
 its group's ``rd_rank``. For a lane, ``E`` is the number of early votes, ``L``
 the number of late votes, ``D = E - L`` and ``T = E + L``.
 
-Settle of a rank goes through rounds. Each round clears all votes, issues one
-pass of ``TRAFFIC.N`` reads to the rank without compare (MRRs to ``PAT_MRA``,
-or ACT, RDs and PRE when ``TRAFFIC.PAT_RD`` is set), waits until every read
-has been compared and four more clocks, and then decides each lane of the
-rank:
+Settle starts with the hand-off initialisation of the read loop (see "Read
+loop") for every enabled rank and then goes through rounds. Each round clears
+all votes, issues one pass of ``TRAFFIC.N`` reads without compare to each
+enabled rank in turn, from the lowest (MRRs to ``PAT_MRA``, or ACT, RDs and PRE
+when ``TRAFFIC.PAT_RD`` is set), waits until every read has been compared and
+four more clocks, and then decides each lane of every enabled rank:
 
 ==========================================  ====================================
 Votes of the round                          Lane
@@ -560,26 +563,29 @@ otherwise                                   keeps its code
 
 A lane never moves below 0 or above ``CODE_MAX``. A lane that has moved both
 up and down during the step has crossed its centre and is settled. A settled
-lane still moves with its votes, which lets it follow drift, but its moves do
-not keep the step going. The new read codes are written as shadow codes and
-the sequencer applies them in a training window. The next round starts once no
-code is pending.
+lane moves only when its votes were one-sided the same way in this round and
+in the round before, which lets it follow drift without wandering on noise,
+and its moves do not keep the step going. In the same visit the read loop's
+estimate of the lane is updated from the round's votes as in tracking,
+without the condition on ``A0``, and ``A0`` takes the lane's new code. The new read codes are written as shadow
+codes and the sequencer applies them in a training window. The next round
+starts once no code is pending.
 
-The rounds of a rank end after the first round in which no lane that was not
-yet settled moved, or after ``SETTLE_CFG.ROUNDS`` rounds (0 acts as 1). When
-the rank has an oscillator baseline (see "Tracking"), one oscillator
-measurement then runs on it and the corrected write codes of the rank are
-written and applied in a further window. The measurement comes last because
-its counts arrive through the first lane of each group, which must sample
-inside its eye. Settle of the rank then ends:
+The rounds end after the first round, from the second on, in which no lane
+that was not yet settled moved, or after ``SETTLE_CFG.ROUNDS`` rounds (values
+below 2 act as 2). Then, with the read codes inside their eyes, every enabled
+rank that has an oscillator baseline is measured twice, each time followed by
+a training window that applies its write targets (see "Write loop"). The
+first measurement of the step resets the rank's write estimate and the second
+seeds its rate. Settle then ends:
 
-===================================================  ============  ==============================
-Rounds ended by                                      Result        Report
-===================================================  ============  ==============================
-a round without moves of lanes not yet settled       settled       none
-the round limit                                      not settled   ``IRQ_STATUS.ITEM_FAIL``,
-                                                                   ``FAIL_INFO`` with the rank
-===================================================  ============  ==============================
+==============================================  ============  ===========================
+Rounds ended by                                 Result        Report
+==============================================  ============  ===========================
+a round without moves of lanes not yet settled  settled       none
+the round limit                                 not settled   ``IRQ_STATUS.ITEM_FAIL``,
+                                                              ``FAIL_INFO`` with step 0
+==============================================  ============  ===========================
 
 Settle counts as a step for the step timeout and for ``CTRL.ABORT``. On
 either, a job of the settle step that is running is stopped, shadow writes
@@ -590,56 +596,69 @@ Tracking
 ~~~~~~~~
 
 While the block tracks, a read loop and a write loop run side by side and
-write their targets as shadow codes. The update engine applies them in
-tracking windows, at most two fine steps per code per window, and flags
-targets outside the code range as clamps. Results and active codes stay
-readable.
+write their targets as shadow codes. Both loops keep a position and a drift
+rate, and write targets extrapolated ``TRK_PRED.LEAD`` clocks ahead, so that
+a code applied in a window leads the centre by about half the drift of one
+grant interval and the error swings about zero between windows. Firmware sets
+``LEAD`` to half the grant interval plus half of the loop's refresh period.
+The update engine applies the targets in tracking windows, at most two fine
+steps per code per window, and flags targets outside the code range as
+clamps. Results and active codes stay readable.
 
 Read loop
 '''''''''
 
 Votes are counted from every valid beat of every rank, which in service means
-the controller's own traffic. At hand-off the loop sets, for every (rank,
-lane), a phase ``P`` equal to the active read code times ``2^16`` and an
-integrator ``I`` of 0, and clears the votes. From then on each pass starts
-``TRK_CFG.INTERVAL`` clocks after the start of the previous one (0 turns the
-read loop off), or as soon as the previous pass and its shadow writes have
-ended when that takes longer. A pass visits every lane of every rank in turn.
-A visit takes the lane's votes of every clock up to two clocks before it and
-clears them, so each lane's votes span the time since its previous visit. The votes saturate at ``D`` from -8192 to 8191 and ``T`` at
-16383.
+the controller's own traffic. For every (rank, lane) the loop keeps a phase
+``P`` in units of ``2^-16`` fine step, a rate ``R`` in units of ``2^-24`` fine
+step per clock, and the active read code ``A0`` at its previous visit. The
+hand-off initialisation sets ``P`` to the active read code times ``2^16``,
+``R`` to 0 and ``A0`` to the active code, and clears the votes. It runs at the
+start of settle, and at the start of tracking unless a settle step has ended
+since the last ``CTRL.START``, baseline measurement or start of tracking. In
+that case tracking keeps the estimates that settle left.
 
-At its visit each lane, with active read code ``A``, is updated as follows,
-with ``P`` and ``I`` in units of ``2^-16`` fine step:
+Each pass starts ``TRK_CFG.INTERVAL`` clocks after the start of the previous
+one (0 turns the read loop off), or as soon as the previous pass and its
+shadow writes have ended when that takes longer. A pass visits every lane of
+every enabled rank in turn. A visit takes the lane's votes of every clock up
+to two clocks before it and clears them, so each lane's votes span the time
+since its previous visit. The votes saturate at ``D`` from -8192 to 8191 and
+``T`` at 16383. ``dt`` is the number of clocks from the start of the loop's
+previous pass (tracking, settle round or initialisation) to the start of this
+one, saturated at 65535.
 
-========  ==========================================================
-Quantity  Value
-========  ==========================================================
-``I'``    ``I + floor(D * 2^16 / 2^KI_SHIFT)``, limited to
-          ``+-(2^20 - 1)``
-``S``     ``P + floor(D * 2^16 / 2^KP_SHIFT) + I'``
-``P'``    ``S`` limited to ``(A - 2) * 2^16`` and ``(A + 2) * 2^16``
-``I''``   ``I`` when ``S`` was limited from above and ``I' > I``, or
-          from below and ``I' < I``, otherwise ``I'``
-target    ``floor((P' + 2^15) / 2^16)``
-========  ==========================================================
+At its visit each lane, with active read code ``A``, is updated as follows.
+All divisions by powers of two round toward minus infinity.
 
-``P'`` and ``I''`` replace ``P`` and ``I``. The targets of the four or eight
-lanes of a group are written as one shadow write of read codes, for every
-enabled rank. The target never leads the active code by more than the two
-steps that one window can apply, which keeps the filter from winding up while
-the codes wait for a window.
+============  ================================================================
+Quantity      Value
+============  ================================================================
+``Pp``        ``P + floor(R * dt / 2^8)``
+``M``         ``A * 2^16 + floor(D * 2^16 / 2^KP_SHIFT)``
+``X``         ``M - Pp`` when ``T >= 16`` and ``A = A0``, otherwise 0
+``P'``        ``Pp + floor(X / 2)``, limited to ``+-(2^(CODE_W + 17) - 1)``
+``R'``        ``R + floor(X * 2^8 / 2^KI_SHIFT)``, limited to ``+-(2^19 - 1)``
+``A0'``       ``A``
+target        ``floor((P' + floor(R' * LEAD / 2^8) + 2^15) / 2^16)``
+============  ================================================================
 
-The gains are shifts. ``2^KP_SHIFT`` should be close to the number of
-transitions that a lane sees in one interval, so that an interval of one-sided
-votes moves the phase by about one step, and ``KI_SHIFT`` should be
-``KP_SHIFT + 5``. With 0.04 reads per clock per rank, ``INTERVAL`` 1024,
-``KP_SHIFT`` 8 and ``KI_SHIFT`` 13, the loop holds the tracking target when the
-codes are within half a step of their centres at hand-off, the first tracking
-window comes about one window period after hand-off and the jitter is at most
-one fine step. With wider jitter the votes near the centre are too evenly
-split to tell a step of error in time, and single lanes can end a window more
-than one step behind a ramp of one step per 4,000 clocks.
+``P'``, ``R'`` and ``A0'`` replace the lane's state. The targets of the four or
+eight lanes of a group are written as one shadow write of read codes, for
+every enabled rank. A visit whose votes span a window in which the lane's code
+changed (``A`` differs from ``A0``) only advances the phase, because its votes
+mix two codes.
+
+``2^KP_SHIFT`` scales the vote difference of one interval to fine steps. It
+should be about the number of transitions that a lane sees in one interval
+times ``2 / (2 J + 1)`` for a jitter of ``+-J`` steps. ``KI_SHIFT`` sets the
+rate gain and should be about ``log2(INTERVAL) + 4``. With 0.04 reads per clock
+per rank, ``INTERVAL`` 1024, ``KP_SHIFT`` 6, ``KI_SHIFT`` 14 and ``LEAD`` 4,500,
+the loop is designed to hold the tracking target under a ramp of one step per
+4,000 clocks with grants every 8,000 clocks and jitter of up to three steps.
+When ``INTERVAL`` exceeds the length of a pass and the shadow port takes every
+write at once, the read target of a (rank, group) is at most
+``INTERVAL + RANKS * LANES + 16`` clocks old when a window applies it.
 
 Write loop
 ''''''''''
@@ -648,21 +667,56 @@ The write loop uses the DRAM's DQS oscillator against a baseline taken at the
 end of training. At the end of each rank's write-eye step (status ``OK`` or
 ``ITEM_FAIL``) the block runs one oscillator measurement on the rank after
 the step's exit range and before the step ends, and keeps each group's count
-as its baseline ``C0`` together with the rank's active write codes ``W0``. A rank without a baseline has no
-write tracking and no settle write correction.
+as its baseline ``C0`` together with the rank's active write codes ``W0``. A
+rank without a baseline has no write tracking and no settle write correction.
 
 One measurement of a rank runs the command-table range
 ``TRK_RANGES.OSC_START_IDX`` and ``OSC_START_CNT``, waits ``TRK_OSC.WAIT``
 clocks after it ends, runs the range ``OSC_READ_IDX`` and ``OSC_READ_CNT``,
 and waits until every read has been compared. Its MRRs give each group's
 count ``C``, bits 7:0 from an entry with ``MRR_SLOT`` 0 and bits 15:8 from one
-with ``MRR_SLOT`` 1, read as in "Mode-register reads". For each group, with
-``G`` the signed ``TRK_GAIN``,
+with ``MRR_SLOT`` 1, read as in "Mode-register reads". The count is taken to
+stand for the drift at the middle of the wait, and ``age`` is the number of
+clocks from then to the end of the measurement (``WAIT / 2`` rounded down,
+plus the clocks from the start of the read range to the end of the
+measurement).
 
-``K = floor((C - C0) * G / 256)``, limited to ``+-(2^(COARSE_W + FINE_W) - 1)``,
+For every (rank, group) the loop keeps the last accepted count ``Y`` and a
+rate ``V`` in units of ``2^-20`` count per clock. ``dt`` is the number of
+clocks between the ends of the rank's previous accepted measurement and this
+one, saturated at 65535. For each group, with ``G`` the signed ``TRK_GAIN``:
 
-and every lane of the group gets the target write code ``W0 + K``. The group's
-targets are written as one shadow write of write codes.
+=========  ===================================================================
+Quantity   Value
+=========  ===================================================================
+check      ``|C - C0| <= TRK_PRED.OSC_BOUND``, or ``OSC_BOUND`` is 0
+``V'``     0 for the first measurement of a settle step, otherwise
+           ``V + floor((C * 2^20 - Y * 2^20 - V * dt) / 2^KI_SHIFT)``,
+           limited to ``+-(2^19 - 1)``
+``Y'``     ``C``
+``N``      ``(C - C0) * 2^4 + floor(V' * (LEAD + age) / 2^16)``
+``K``      ``floor((N * G / 2^8 + 2^3) / 2^4)``, limited to
+           ``+-(2^(COARSE_W + FINE_W) - 1)``
+=========  ===================================================================
+
+A group that passes the check takes ``V'`` and ``Y'``, and every lane of the
+group gets the target write code ``W0 + K``. The group's targets are written
+as one shadow write of write codes. A group that fails the check is not
+changed at all: its state stays, no shadow write is made, and the block sets
+the sticky ``TRK_STATUS.OSC_REJECT`` and ``IRQ_STATUS.ITEM_FAIL``. Such a count
+is read through a lane outside its eye or comes from a faulty oscillator, and
+applying it would move the group's write codes far from their centre. The
+first measurement of a rank after its baseline is handled as the first of a
+settle step.
+
+``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop too, and suits it when
+it is about ``log2`` of a rank's measurement period plus 3. With ``PERIOD``
+2,000, ``KI_SHIFT`` 14 and ``LEAD`` 4,500 the write loop is designed to hold
+the tracking target.
+When a set of measurements fits in ``PERIOD``, the count behind a write
+target is at most ``PERIOD`` plus the length of one set old when a window
+applies it, so with ``PERIOD`` 2,000, ``WAIT`` 200 and two ranks it is at
+most about 2,500 clocks.
 
 In tracking, a measurement set starts at hand-off and then every
 ``TRK_OSC.PERIOD`` clocks (0 turns the write loop off), independently of
@@ -674,29 +728,39 @@ but the counts are only fresh at every window when a set fits in the period.
 These jobs have lower priority than the sequencer's and may run while a
 tracking window is requested.
 
-Stopping
-''''''''
+Stopping and restart
+''''''''''''''''''''
 
 When ``CTRL.TRK_EN`` is cleared no pass or job starts any more. A job in
 progress runs to its end and its reads are compared. Pass and measurement
 results that have not yet been presented as shadow writes are dropped, and
 shadow codes already written stay pending until the next window of any type.
 
+Tracking resumes only through settle, because the codes drift while the loops
+are stopped. Once tracking has run since the last ``CTRL.START`` or reset, a
+write that sets ``CTRL.TRK_EN`` while the block is idle, or while
+``STATUS.TRACKING`` is still 1 after a stop, restarts it: when the stop has
+completed, the settle step runs for every enabled rank under training rules
+(``STATUS.BUSY`` 1, windows of ``phyupd_type`` 0) and tracking windows resume
+after it. ``IRQ_STATUS.PROG_DONE`` is set when the settle step hands over.
+A ``CTRL.START`` instead runs its program first, as usual.
+
 Tracking status
 '''''''''''''''
 
 ``TRK_STATUS`` reads:
 
-=====  =========  ======================================================
-Bits   Field      Meaning
-=====  =========  ======================================================
-1:0    STATE      0 idle, 1 baseline measurement, 2 settle, 3 tracking
-2      SETTLE_OK  last settle ended in a round without unsettled moves
-3      reserved   0
-7:4    BASELINE   bit r: rank r has an oscillator baseline
-15:8   ROUNDS     rounds of the current or last settled rank
-31:16  OSC_COUNT  last oscillator count of group 0 of rank 0
-=====  =========  ======================================================
+=====  ==========  =====================================================
+Bits   Field       Meaning
+=====  ==========  =====================================================
+1:0    STATE       0 idle, 1 baseline measurement, 2 settle, 3 tracking
+2      SETTLE_OK   last settle ended in a round without unsettled moves
+3      OSC_REJECT  an oscillator count failed the check since the last
+                   ``CTRL.START`` or reset (sticky)
+7:4    BASELINE    bit r: rank r has an oscillator baseline
+15:8   ROUNDS      rounds of the current or last settle step
+31:16  OSC_COUNT   last oscillator count of group 0 of rank 0
+=====  ==========  =====================================================
 
 Timeout, abort and cleanup
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -752,7 +816,7 @@ Access rules
 * A read or write of an unmapped address, and a write to a read-only register,
   completes with ``pslverr`` and has no effect.
 * While ``STATUS.BUSY`` or ``STATUS.TRACKING`` is 1, a write to any
-  configuration register (``TRAFFIC`` to ``TRK_RANGES``, the program, the
+  configuration register (``TRAFFIC`` to ``TRK_PRED``, the program, the
   table, the lane registers, the code window) completes with ``pslverr`` and
   has no effect. ``CTRL`` and ``IRQ_*`` stay writable.
 * ``CTRL.START`` while busy, tracking or stuck completes with ``pslverr`` and
@@ -831,6 +895,9 @@ Address      Name                   Type  Fields
                                           [10:5] OSC_START_CNT,
                                           [20:16] OSC_READ_IDX,
                                           [26:21] OSC_READ_CNT
+0x0088       ``TRK_PRED``           RW    [15:0] LEAD (clocks, reset 4500),
+                                          [31:16] OSC_BOUND (counts, reset 0,
+                                          0 turns the check off)
 0x00A0-00AC  ``STEP_STATUS[rank]``  RO    entry e in [4e+2:4e], step status
 0x00B0-00BC  ``GROUP_FAIL[rank]``   RO    bit g: group g failed in the last run
 0x0100-013F  ``PROG[e]``            RW    word 0: [3:0] TYPE, [12:8] ENTRY_START,

@@ -68,6 +68,8 @@ interface gly_cfg_if #(
   logic [TBL_IDX_W:0] trk_osc_start_cnt;
   logic [TBL_IDX_W-1:0] trk_osc_read_idx;
   logic [TBL_IDX_W:0] trk_osc_read_cnt;
+  logic [15:0] trk_lead;
+  logic [15:0] trk_osc_bound;
   logic [7:0] settle_rounds;
 
   modport regs(
@@ -80,6 +82,7 @@ interface gly_cfg_if #(
       output gate_reads, gate_pat_len, gate_pre_beats, gate_fraction, gate_pattern,
       output trk_kp_shift, trk_ki_shift, trk_interval, trk_osc_period, trk_osc_wait, trk_wr_gain,
       output trk_osc_start_idx, trk_osc_start_cnt, trk_osc_read_idx, trk_osc_read_cnt,
+      output trk_lead, trk_osc_bound,
       output settle_rounds
   );
 
@@ -93,6 +96,7 @@ interface gly_cfg_if #(
       input gate_reads, gate_pat_len, gate_pre_beats, gate_fraction, gate_pattern,
       input trk_kp_shift, trk_ki_shift, trk_interval, trk_osc_period, trk_osc_wait, trk_wr_gain,
       input trk_osc_start_idx, trk_osc_start_cnt, trk_osc_read_idx, trk_osc_read_cnt,
+      input trk_lead, trk_osc_bound,
       input settle_rounds
   );
 

@@ -55,6 +55,7 @@ interface gly_evt_if #(
 
   // tracking
   logic [31:0] trk_status;
+  logic ev_osc_reject;
 
   modport seq(
       output busy, tracking, stuck, prog_idx, cur_rank, cur_step, step_end, step_status,
@@ -65,7 +66,7 @@ interface gly_evt_if #(
               output map_we, map_rank, map_group, map_point, map_data);
   modport upd(output dirty, win_active, ev_ack_drop, ev_clamp, ev_apply_done);
   modport cmp(output lat_we, lat_rank, lat_value, mrr_value);
-  modport trk(output trk_status);
+  modport trk(output trk_status, ev_osc_reject);
   modport regs(
       input busy, tracking, stuck, prog_idx, cur_rank, cur_step, step_end, step_status,
       input prog_end, ev_item_fail, ev_step_fail, ev_timeout, ev_aborted, ev_stuck, fail_info,
@@ -73,7 +74,8 @@ interface gly_evt_if #(
       input lat_we, lat_rank, lat_value,
       input res_we, res_rank, res_kind, res_lane, res_data,
       input map_we, map_rank, map_group, map_point, map_data,
-      input dirty, win_active, ev_ack_drop, ev_clamp, ev_apply_done, mrr_value, trk_status
+      input dirty, win_active, ev_ack_drop, ev_clamp, ev_apply_done, mrr_value, trk_status,
+      input ev_osc_reject
   );
 
 endinterface

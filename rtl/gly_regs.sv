@@ -45,6 +45,7 @@ module gly_regs
   localparam logic [WORD_W-1:0] WORD_LATENCY = REG_LATENCY[7:2];
   localparam logic [WORD_W-1:0] WORD_TRK_STATUS = REG_TRK_STATUS[7:2];
   localparam logic [WORD_W-1:0] WORD_TRK_RANGES = REG_TRK_RANGES[7:2];
+  localparam logic [WORD_W-1:0] WORD_TRK_PRED = REG_TRK_PRED[7:2];
   localparam logic [WORD_W-1:0] WORD_STEP_STATUS = REG_STEP_STATUS[7:2];
   localparam logic [WORD_W-1:0] WORD_GROUP_FAIL = REG_GROUP_FAIL[7:2];
 
@@ -142,7 +143,7 @@ module gly_regs
           dec_mapped   = 1'b1;
           dec_writable = 1'b1;
         end
-        WORD_TRK_RANGES: begin
+        WORD_TRK_RANGES, WORD_TRK_PRED: begin
           dec_mapped   = 1'b1;
           dec_writable = 1'b1;
           dec_config   = 1'b1;
@@ -387,7 +388,7 @@ module gly_regs
     evt.ev_aborted,
     evt.ev_timeout,
     evt.ev_step_fail,
-    evt.ev_item_fail,
+    evt.ev_item_fail || evt.ev_osc_reject,
     evt.prog_end
   };
 

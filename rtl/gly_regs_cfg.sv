@@ -31,6 +31,7 @@ module gly_regs_cfg
   localparam logic [WORD_W-1:0] WORD_PARAM_BASE = REG_TRAFFIC[7:2];
   localparam logic [WORD_W-1:0] WORD_LATENCY = REG_LATENCY[7:2];
   localparam logic [WORD_W-1:0] WORD_TRK_RANGES = REG_TRK_RANGES[7:2];
+  localparam logic [WORD_W-1:0] WORD_TRK_PRED = REG_TRK_PRED[7:2];
 
   // parameter words from TRAFFIC to VREF_LIST
   localparam int P_TRAFFIC = 0;
@@ -53,6 +54,7 @@ module gly_regs_cfg
   localparam int PARAM_WORDS = P_VREF_LIST + VREF_POINTS / 4;
 
   localparam logic [APB_DW-1:0] TRK_RANGES_MASK = 32'h07FF_07FF;
+  localparam logic [APB_DW-1:0] TRK_PRED_RESET = 32'h0000_1194;
   localparam logic [APB_DW-1:0] LATENCY_MASK = 32'h0000_03FF;
 
   function automatic logic [APB_DW-1:0] param_mask(int index);
@@ -141,6 +143,7 @@ module gly_regs_cfg
   // parameters
   logic [PARAM_WORDS-1:0][APB_DW-1:0] param_q;
   logic [APB_DW-1:0] trk_ranges_q;
+  logic [APB_DW-1:0] trk_pred_q;
   logic [RANKS-1:0][LAT_W-1:0] latency_q;
   logic page_write;
 
@@ -152,6 +155,7 @@ module gly_regs_cfg
         param_q[i] <= param_reset(i);
       end
       trk_ranges_q <= '0;
+      trk_pred_q <= TRK_PRED_RESET;
       latency_q <= '0;
     end else begin
       for (int i = 0; i < PARAM_WORDS; i++) begin
@@ -161,6 +165,9 @@ module gly_regs_cfg
       end
       if (page_write && (word == WORD_TRK_RANGES)) begin
         trk_ranges_q <= merge(trk_ranges_q, wdata, write_mask & TRK_RANGES_MASK);
+      end
+      if (page_write && (word == WORD_TRK_PRED)) begin
+        trk_pred_q <= merge(trk_pred_q, wdata, write_mask);
       end
       for (int r = 0; r < RANKS; r++) begin
         if (evt.lat_we && (int'(evt.lat_rank) == r)) begin
@@ -208,6 +215,8 @@ module gly_regs_cfg
   assign cfg.trk_osc_start_cnt = trk_ranges_q[10:5];
   assign cfg.trk_osc_read_idx = trk_ranges_q[20:16];
   assign cfg.trk_osc_read_cnt = trk_ranges_q[26:21];
+  assign cfg.trk_lead = trk_pred_q[15:0];
+  assign cfg.trk_osc_bound = trk_pred_q[31:16];
   assign cfg.latency = latency_q;
 
   for (genvar p = 0; p < VREF_POINTS; p++) begin : g_vref_list
@@ -367,6 +376,9 @@ module gly_regs_cfg
     end
     if (word == WORD_TRK_RANGES) begin
       page_word = trk_ranges_q;
+    end
+    if (word == WORD_TRK_PRED) begin
+      page_word = trk_pred_q;
     end
   end
 

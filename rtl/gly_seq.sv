@@ -148,11 +148,11 @@ module gly_seq
   logic trk_baseline;
   logic handoff_start;
   logic handoff_abort;
-  logic handoff_ranking;
+  logic handoff_restart;
   logic handoff_settling;
   logic handoff_done;
   logic handoff_tracking;
-  logic rank_take;
+  logic settle_begin;
   logic settle_start_q;
   logic settle_abort_q;
   logic baseline_q;
@@ -208,6 +208,9 @@ module gly_seq
       ST_IDLE: begin
         if (cfg.start) begin
           next_state = ST_RANK;
+        end else if (handoff_restart) begin
+          next_state = ST_SETTLE;
+          handoff_start = 1'b1;
         end
       end
 
@@ -390,7 +393,6 @@ module gly_seq
 
       // settle and tracking
       ST_SETTLE: begin
-        step_restart = rank_take;
         if (handoff_done) begin
           next_state = ST_IDLE;
         end
@@ -428,6 +430,11 @@ module gly_seq
       end
     endcase
 
+    // settle starts its step timer also when it follows the program or a restart directly
+    if (settle_begin) begin
+      step_restart = 1'b1;
+    end
+
     // a table job of no entries is skipped
     if (load_job && !load_win_return) begin
       if ((load_kind == JOB_TABLE) && (load_tbl_count == '0)) begin
@@ -442,7 +449,7 @@ module gly_seq
     if (in_step && (cfg.abort || step_expired)) begin
       enter_cleanup = 1'b1;
     end else if (cfg.abort && ((state == ST_RANK) || (state == ST_DISPATCH) ||
-                               (state == ST_DONE) || ((state == ST_SETTLE) && handoff_ranking))) begin
+                               (state == ST_DONE))) begin
       enter_cleanup = 1'b1;
     end
     if (enter_cleanup) begin
@@ -497,7 +504,7 @@ module gly_seq
         rank_cursor <= '0;
       end else if ((state == ST_RANK) && !rank_found) begin
         rank_cursor <= '0;
-      end else if (((state == ST_RANK) || rank_take) && rank_found) begin
+      end else if ((state == ST_RANK) && rank_found) begin
         rank_cursor <= {1'b0, rank_pick} + CURSOR_W'(1);
         cur_rank <= rank_pick;
       end
@@ -511,7 +518,7 @@ module gly_seq
       if (state == ST_DISPATCH) begin
         entry <= next_entry;
         cur_step <= next_entry.kind;
-      end else if ((state == ST_SETTLE) && handoff_ranking) begin
+      end else if (settle_begin) begin
         cur_step <= STEP_END;
       end
 
@@ -690,13 +697,13 @@ module gly_seq
   gly_seq_settle u_settle (
       .clk(clk),
       .rst_n(rst_n),
+      .prog_start(cfg.start && (state == ST_IDLE)),
       .start(handoff_start),
       .abort(handoff_abort),
       .settle_en(cfg.settle_en),
       .trk_en(cfg.trk_en),
-      .rank_found(rank_found),
-      .rank_take(rank_take),
-      .ranking(handoff_ranking),
+      .restart_req(handoff_restart),
+      .settle_begin(settle_begin),
       .settling(handoff_settling),
       .done(handoff_done),
       .next_tracking(handoff_tracking),
@@ -754,7 +761,6 @@ module gly_seq
 
   assign trk.settle_start = settle_start_q;
   assign trk.settle_abort = settle_abort_q;
-  assign trk.settle_rank = cur_rank;
   assign trk.baseline = baseline_q;
   assign trk.baseline_rank = cur_rank;
   assign trk.track = track;

@@ -5,13 +5,13 @@ module gly_seq_settle
     input logic rst_n,
 
     // control from the step sequencer
+    input  logic prog_start,
     input  logic start,
     input  logic abort,
     input  logic settle_en,
     input  logic trk_en,
-    input  logic rank_found,
-    output logic rank_take,
-    output logic ranking,
+    output logic restart_req,
+    output logic settle_begin,
     output logic settling,
     output logic done,
     output logic next_tracking,
@@ -34,9 +34,8 @@ module gly_seq_settle
 
   localparam logic [1:0] LAG = 2'd2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     HO_IDLE,
-    HO_SETTLE_RANK,
     HO_SETTLE,
     HO_TRACK,
     HO_TRACK_DRAIN
@@ -46,37 +45,28 @@ module gly_seq_settle
   handoff_e next_state;
   logic next_settle_req;
   logic [1:0] gap;
+  logic tracked;
+  logic trk_en_q;
+  logic restart;
 
   always_comb begin
     next_state = state;
     next_settle_req = settle_req;
     trk_settle_start = 1'b0;
-    rank_take = 1'b0;
     settle_fail = 1'b0;
 
     case (state)
       HO_IDLE: begin
         if (start) begin
-          next_state = settle_en ? HO_SETTLE_RANK : HO_TRACK;
+          next_state = (settle_en || restart) ? HO_SETTLE : HO_TRACK;
+          trk_settle_start = settle_en || restart;
         end
       end
 
-      // settle
-      HO_SETTLE_RANK: begin
-        if (rank_found) begin
-          next_state = HO_SETTLE;
-          rank_take = 1'b1;
-          trk_settle_start = 1'b1;
-        end else if (trk_en) begin
-          next_state = HO_TRACK;
-        end else begin
-          next_state = HO_IDLE;
-        end
-      end
-
+      // settle of every enabled rank
       HO_SETTLE: begin
         if (trk_settle_done) begin
-          next_state = HO_SETTLE_RANK;
+          next_state = trk_en ? HO_TRACK : HO_IDLE;
           next_settle_req = 1'b0;
           settle_fail = !trk_settle_ok;
         end else if (win_done || trk_busy || !reads_idle) begin
@@ -96,7 +86,12 @@ module gly_seq_settle
 
       HO_TRACK_DRAIN: begin
         if ((gap == '0) && !trk_busy && !win_busy) begin
-          next_state = HO_IDLE;
+          if (restart && trk_en) begin
+            next_state = HO_SETTLE;
+            trk_settle_start = 1'b1;
+          end else begin
+            next_state = HO_IDLE;
+          end
         end
       end
 
@@ -113,10 +108,11 @@ module gly_seq_settle
     end
   end
 
-  assign ranking = state == HO_SETTLE_RANK;
+  assign settle_begin = trk_settle_start;
   assign settling = state == HO_SETTLE;
   assign done = (state != HO_IDLE) && (next_state == HO_IDLE) && !abort;
   assign next_tracking = (next_state == HO_TRACK) || (next_state == HO_TRACK_DRAIN);
+  assign restart_req = restart && trk_en && (state == HO_IDLE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -139,6 +135,31 @@ module gly_seq_settle
       track <= next_state == HO_TRACK;
       win_tracking <= next_state == HO_TRACK;
       tracking <= (next_state == HO_TRACK) || (next_state == HO_TRACK_DRAIN);
+    end
+  end
+
+  // A restart is armed once tracking has run, by setting TRK_EN again while
+  // idle or stopping. It always goes through settle, because the codes
+  // drifted while the loops were stopped.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracked  <= 1'b0;
+      trk_en_q <= 1'b0;
+      restart  <= 1'b0;
+    end else begin
+      trk_en_q <= trk_en;
+
+      if (prog_start) begin
+        tracked <= 1'b0;
+      end else if (state == HO_TRACK) begin
+        tracked <= 1'b1;
+      end
+
+      if (prog_start || !trk_en || trk_settle_start) begin
+        restart <= 1'b0;
+      end else if (tracked && !trk_en_q && ((state == HO_IDLE) || (state == HO_TRACK_DRAIN))) begin
+        restart <= 1'b1;
+      end
     end
   end
 

@@ -1,25 +1,25 @@
 module gly_trk
   import gly_pkg::*;
 #(
-  parameter int RANKS = 2,
-  parameter int GROUPS = 20,
-  parameter int GROUP_BITS = 4,
-  parameter int FINE_W = 6,
-  localparam int LANES = GROUPS * GROUP_BITS
+    parameter int RANKS = 2,
+    parameter int GROUPS = 20,
+    parameter int GROUP_BITS = 4,
+    parameter int FINE_W = 6,
+    localparam int LANES = GROUPS * GROUP_BITS
 ) (
-  input logic                                      clk,
-  input logic                                      rst_n,
-        gly_cfg_if.unit                            cfg,
-        gly_trk_if.trk                             ctl,
-        gly_job_if.master                          job,
-        gly_cres_if.user                           cres,
-        gly_code_if.user                           code,
-        gly_shw_if.src                             shw,
-        gly_evt_if.trk                             evt,
-  input logic             [ LANES-1:0][ BEATS-1:0] rd_dq,
-  input logic             [ LANES-1:0][ BEATS-1:0] rd_edge,
-  input logic             [GROUPS-1:0][ BEATS-1:0] rd_valid,
-  input logic             [GROUPS-1:0][RANK_W-1:0] rd_rank
+    input logic                                      clk,
+    input logic                                      rst_n,
+          gly_cfg_if.unit                            cfg,
+          gly_trk_if.trk                             ctl,
+          gly_job_if.master                          job,
+          gly_cres_if.user                           cres,
+          gly_code_if.user                           code,
+          gly_shw_if.src                             shw,
+          gly_evt_if.trk                             evt,
+    input logic             [ LANES-1:0][ BEATS-1:0] rd_dq,
+    input logic             [ LANES-1:0][ BEATS-1:0] rd_edge,
+    input logic             [GROUPS-1:0][ BEATS-1:0] rd_valid,
+    input logic             [GROUPS-1:0][RANK_W-1:0] rd_rank
 );
 
   localparam int SHW_W = RE_COARSE_W + FINE_W + 2;
@@ -33,7 +33,9 @@ module gly_trk
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_BASELINE,
+    ST_INIT,
     ST_SETTLE_OSC,
+    ST_OSC_WINDOW,
     ST_ROUND,
     ST_VOTES,
     ST_DRAIN,
@@ -53,7 +55,16 @@ module gly_trk
   state_e state;
   state_e next_state;
   mode_e mode;
-  logic [RANK_W-1:0] settle_rank;
+  logic [RANKS-1:0] pending;
+  logic [RANKS-1:0] pending_next;
+  logic [RANK_W-1:0] pending_rank;
+  logic [RANKS-1:0] osc_ranks;
+  logic osc_second;
+  logic seeded;
+  logic osc_rejected;
+  logic reject_q;
+  logic [15:0] pass_clock;
+  logic [15:0] pass_elapsed;
   logic [7:0] round;
   logic [7:0] round_limit;
   logic settle_ok;
@@ -92,6 +103,7 @@ module gly_trk
   logic [RANK_W-1:0] osc_rank;
   logic osc_stop;
   logic osc_busy;
+  logic osc_reject;
   logic [RANKS-1:0] baseline_valid;
   logic [15:0] first_count;
 
@@ -133,7 +145,21 @@ module gly_trk
   logic present;
   logic discard;
 
-  assign round_limit = (cfg.settle_rounds == '0) ? 8'd1 : cfg.settle_rounds;
+  // settle takes at least two rounds, so every lane is measured twice
+  assign round_limit = (cfg.settle_rounds < 8'd2) ? 8'd2 : cfg.settle_rounds;
+  assign osc_ranks   = RANKS'(cfg.rank_en) & baseline_valid;
+
+  // lowest rank still pending in a settle round or measurement set
+  always_comb begin
+    pending_rank = '0;
+    pending_next = pending;
+    for (int r = RANKS - 1; r >= 0; r--) begin
+      if (pending[r]) pending_rank = RANK_W'(r);
+    end
+    for (int r = 0; r < RANKS; r++) begin
+      if (pending_rank == RANK_W'(r)) pending_next[r] = 1'b0;
+    end
+  end
 
   // next rank due for an oscillator run, in turn after the last one served
   always_comb begin
@@ -163,7 +189,7 @@ module gly_trk
     settle_reset = 1'b0;
     osc_start = 1'b0;
     osc_store = 1'b0;
-    osc_rank = settle_rank;
+    osc_rank = pending_rank;
     settle_done = 1'b0;
     settle_result = 1'b0;
 
@@ -175,18 +201,14 @@ module gly_trk
           osc_store  = 1'b1;
           osc_rank   = ctl.baseline_rank;
         end else if (ctl.settle_start) begin
+          next_state = ST_INIT;
           settle_reset = 1'b1;
-          osc_rank = ctl.settle_rank;
-          if ((baseline_valid & (RANKS'(1) << ctl.settle_rank)) != '0) begin
-            next_state = ST_SETTLE_OSC;
-            osc_start  = 1'b1;
-          end else begin
-            next_state = ST_ROUND;
-          end
-        end else if (ctl.track) begin
-          next_state = ST_TRACK;
           pi_start = 1'b1;
           pi_init = 1'b1;
+        end else if (ctl.track) begin
+          next_state = ST_TRACK;
+          pi_start = !seeded;
+          pi_init = !seeded;
         end
       end
 
@@ -194,10 +216,11 @@ module gly_trk
         if (!osc_busy) next_state = ST_IDLE;
       end
 
-      ST_SETTLE_OSC: begin
-        if (!osc_busy) next_state = ST_ROUND;
+      ST_INIT: begin
+        if (!pi_busy) next_state = ST_ROUND;
       end
 
+      // one pass of reads to every enabled rank
       ST_ROUND: begin
         next_state = ST_VOTES;
         vote_clear = 1'b1;
@@ -205,7 +228,10 @@ module gly_trk
       end
 
       ST_VOTES: begin
-        if (job.done) next_state = ST_DRAIN;
+        if (job.done) begin
+          if (pending != '0) vote_job = 1'b1;
+          else next_state = ST_DRAIN;
+        end
       end
 
       ST_DRAIN: begin
@@ -220,15 +246,43 @@ module gly_trk
         if (!pi_busy && !present) next_state = ST_WINDOW;
       end
 
-      // busy is low here, so the sequencer applies the codes under training rules
+      // Busy is low here, so the sequencer applies the codes under training
+      // rules. The oscillator is read only after the read rounds, because its
+      // counts arrive through the first lane of each group.
       ST_WINDOW: begin
         if ((gap == '0) && !code.dirty_any) begin
-          if (!pi_moved || (round >= round_limit)) begin
+          if ((round < 8'd2) || (pi_moved && (round < round_limit))) begin
+            next_state = ST_ROUND;
+          end else if (osc_ranks != '0) begin
+            next_state = ST_SETTLE_OSC;
+          end else begin
             next_state = ST_IDLE;
             settle_done = 1'b1;
             settle_result = !pi_moved;
+          end
+        end
+      end
+
+      // two measurements of every rank with a baseline, each applied in a window
+      ST_SETTLE_OSC: begin
+        if (!osc_busy && !present && (gap == '0)) begin
+          if (pending != '0) begin
+            osc_start = 1'b1;
+            osc_rank  = pending_rank;
           end else begin
-            next_state = ST_ROUND;
+            next_state = ST_OSC_WINDOW;
+          end
+        end
+      end
+
+      ST_OSC_WINDOW: begin
+        if ((gap == '0) && !code.dirty_any) begin
+          if (!osc_second) begin
+            next_state = ST_SETTLE_OSC;
+          end else begin
+            next_state = ST_IDLE;
+            settle_done = 1'b1;
+            settle_result = settle_ok;
           end
         end
       end
@@ -271,7 +325,9 @@ module gly_trk
     if (!rst_n) begin
       state <= ST_IDLE;
       mode <= MODE_IDLE;
-      settle_rank <= '0;
+      pending <= '0;
+      osc_second <= 1'b0;
+      seeded <= 1'b0;
       round <= '0;
       settle_ok <= 1'b0;
       drained <= 1'b0;
@@ -292,13 +348,32 @@ module gly_trk
       end
 
       if ((state == ST_IDLE) && ctl.settle_start) begin
-        settle_rank <= ctl.settle_rank;
         round <= '0;
       end else if ((state == ST_PASS) && (next_state == ST_WINDOW)) begin
         round <= round + 8'd1;
       end
 
+      // ranks of the current vote round or measurement set
+      if (vote_job || osc_start) begin
+        pending <= pending_next;
+      end else if (next_state == ST_ROUND) begin
+        pending <= RANKS'(cfg.rank_en);
+      end else if ((next_state == ST_SETTLE_OSC) && (state != ST_SETTLE_OSC)) begin
+        pending <= osc_ranks;
+      end
+
+      if ((state == ST_WINDOW) && (next_state == ST_SETTLE_OSC)) begin
+        osc_second <= 1'b0;
+        settle_ok  <= !pi_moved;
+      end else if ((state == ST_OSC_WINDOW) && (next_state == ST_SETTLE_OSC)) begin
+        osc_second <= 1'b1;
+      end
+
       if (settle_done) settle_ok <= settle_result;
+
+      // tracking keeps the estimates of a settle that ended just before it
+      if (settle_done) seeded <= 1'b1;
+      else if (cfg.start || ((state == ST_IDLE) && (ctl.baseline || ctl.track))) seeded <= 1'b0;
 
       if (state != ST_DRAIN) begin
         drained <= 1'b0;
@@ -365,7 +440,7 @@ module gly_trk
       if (vote_job || osc_job_req) begin
         job_valid <= 1'b1;
         job_kind <= vote_job ? JOB_VOTE : JOB_TABLE;
-        job_rank <= vote_job ? settle_rank : osc_job_rank;
+        job_rank <= vote_job ? pending_rank : osc_job_rank;
         job_tbl_start <= vote_job ? '0 : osc_job_start;
         job_tbl_count <= vote_job ? '0 : osc_job_count;
         job_count <= vote_job ? 6'(cfg.n_reads) : '0;
@@ -418,8 +493,8 @@ module gly_trk
     if (!rst_n) begin
       busy <= 1'b0;
     end else begin
-      busy <= (next_state inside {ST_BASELINE, ST_SETTLE_OSC, ST_ROUND, ST_VOTES, ST_DRAIN, ST_PASS,
-                                  ST_STOP}) || ((next_state == ST_TRACK) && activity);
+      busy <= (next_state inside {ST_BASELINE, ST_INIT, ST_SETTLE_OSC, ST_ROUND, ST_VOTES, ST_DRAIN,
+                                  ST_PASS, ST_STOP}) || ((next_state == ST_TRACK) && activity);
     end
   end
 
@@ -431,7 +506,7 @@ module gly_trk
     end else begin
       done_q <= settle_done;
       ok_q   <= settle_result;
-      status <= {first_count, round, 4'(baseline_valid), 1'b0, settle_ok, mode};
+      status <= {first_count, round, 4'(baseline_valid), osc_rejected, settle_ok, mode};
     end
   end
 
@@ -439,97 +514,129 @@ module gly_trk
   assign ctl.settle_done = done_q;
   assign ctl.settle_ok = ok_q;
   assign evt.trk_status = status;
+  assign evt.ev_osc_reject = reject_q;
+
+  // rejected counts, sticky until the next program start
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      osc_rejected <= 1'b0;
+      reject_q <= 1'b0;
+    end else begin
+      reject_q <= osc_reject;
+      if (cfg.start) osc_rejected <= 1'b0;
+      else if (osc_reject) osc_rejected <= 1'b1;
+    end
+  end
+
+  // clocks between the starts of successive passes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_clock   <= '0;
+      pass_elapsed <= '0;
+    end else if (pi_start) begin
+      pass_clock   <= 16'd1;
+      pass_elapsed <= pass_clock;
+    end else if (pass_clock != '1) begin
+      pass_clock <= pass_clock + 16'd1;
+    end
+  end
 
   gly_trk_vote #(
-    .RANKS(RANKS),
-    .GROUPS(GROUPS),
-    .GROUP_BITS(GROUP_BITS),
-    .VOTE_W(VOTE_W)
+      .RANKS(RANKS),
+      .GROUPS(GROUPS),
+      .GROUP_BITS(GROUP_BITS),
+      .VOTE_W(VOTE_W)
   ) u_vote (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_dq(rd_dq),
-    .rd_edge(rd_edge),
-    .rd_valid(rd_valid),
-    .rd_rank(rd_rank),
-    .clear(vote_clear),
-    .take(take),
-    .take_rank(take_rank),
-    .take_group(take_group),
-    .take_diff(take_diff),
-    .take_total(take_total)
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_dq(rd_dq),
+      .rd_edge(rd_edge),
+      .rd_valid(rd_valid),
+      .rd_rank(rd_rank),
+      .clear(vote_clear),
+      .take(take),
+      .take_rank(take_rank),
+      .take_group(take_group),
+      .take_diff(take_diff),
+      .take_total(take_total)
   );
 
   gly_trk_pi #(
-    .RANKS(RANKS),
-    .GROUPS(GROUPS),
-    .GROUP_BITS(GROUP_BITS),
-    .FINE_W(FINE_W),
-    .VOTE_W(VOTE_W)
+      .RANKS(RANKS),
+      .GROUPS(GROUPS),
+      .GROUP_BITS(GROUP_BITS),
+      .FINE_W(FINE_W),
+      .VOTE_W(VOTE_W)
   ) u_pi (
-    .clk(clk),
-    .rst_n(rst_n),
-    .start(pi_start),
-    .init(pi_init),
-    .settle(pi_settle),
-    .settle_rank(settle_rank),
-    .rank_mask(RANKS'(cfg.rank_en)),
-    .stop(pi_stop),
-    .settle_reset(settle_reset),
-    .kp_shift(cfg.trk_kp_shift),
-    .ki_shift(cfg.trk_ki_shift),
-    .busy(pi_busy),
-    .moved(pi_moved),
-    .take(take),
-    .take_rank(take_rank),
-    .take_group(take_group),
-    .take_diff(take_diff),
-    .take_total(take_total),
-    .code_rd(code.rd),
-    .out_valid(pi_valid),
-    .out_rank(pi_rank),
-    .out_group(pi_group),
-    .out_value(pi_value),
-    .out_pop(pi_pop)
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(pi_start),
+      .init(pi_init),
+      .settle(pi_settle),
+      .rank_mask(RANKS'(cfg.rank_en)),
+      .stop(pi_stop),
+      .settle_reset(settle_reset),
+      .kp_shift(cfg.trk_kp_shift),
+      .ki_shift(cfg.trk_ki_shift),
+      .lead(cfg.trk_lead),
+      .elapsed(pass_elapsed),
+      .busy(pi_busy),
+      .moved(pi_moved),
+      .take(take),
+      .take_rank(take_rank),
+      .take_group(take_group),
+      .take_diff(take_diff),
+      .take_total(take_total),
+      .code_rd(code.rd),
+      .out_valid(pi_valid),
+      .out_rank(pi_rank),
+      .out_group(pi_group),
+      .out_value(pi_value),
+      .out_pop(pi_pop)
   );
 
   gly_trk_osc #(
-    .RANKS(RANKS),
-    .GROUPS(GROUPS),
-    .GROUP_BITS(GROUP_BITS),
-    .FINE_W(FINE_W)
+      .RANKS(RANKS),
+      .GROUPS(GROUPS),
+      .GROUP_BITS(GROUP_BITS),
+      .FINE_W(FINE_W)
   ) u_osc (
-    .clk(clk),
-    .rst_n(rst_n),
-    .start(osc_start),
-    .store(osc_store),
-    .start_rank(osc_rank),
-    .stop(osc_stop),
-    .busy(osc_busy),
-    .baseline_valid(baseline_valid),
-    .first_count(first_count),
-    .start_idx(cfg.trk_osc_start_idx),
-    .start_cnt(cfg.trk_osc_start_cnt),
-    .read_idx(cfg.trk_osc_read_idx),
-    .read_cnt(cfg.trk_osc_read_cnt),
-    .wait_clks(cfg.trk_osc_wait),
-    .gain(cfg.trk_wr_gain),
-    .job_req(osc_job_req),
-    .job_rank(osc_job_rank),
-    .job_tbl_start(osc_job_start),
-    .job_tbl_count(osc_job_count),
-    .job_done(job.done),
-    .mrr_valid(cres.mrr_valid),
-    .mrr_slot(cres.mrr_slot),
-    .mrr_rank(cres.mrr_rank),
-    .mrr_data(cres.mrr_data),
-    .reads_idle(cres.idle),
-    .code_wr(code.wr),
-    .out_valid(osc_valid),
-    .out_rank(osc_out_rank),
-    .out_group(osc_group),
-    .out_value(osc_value),
-    .out_pop(osc_pop)
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(osc_start),
+      .store(osc_store),
+      .start_rank(osc_rank),
+      .stop(osc_stop),
+      .fresh_all(settle_reset),
+      .busy(osc_busy),
+      .baseline_valid(baseline_valid),
+      .first_count(first_count),
+      .reject(osc_reject),
+      .start_idx(cfg.trk_osc_start_idx),
+      .start_cnt(cfg.trk_osc_start_cnt),
+      .read_idx(cfg.trk_osc_read_idx),
+      .read_cnt(cfg.trk_osc_read_cnt),
+      .wait_clks(cfg.trk_osc_wait),
+      .gain(cfg.trk_wr_gain),
+      .lead(cfg.trk_lead),
+      .bound(cfg.trk_osc_bound),
+      .rate_shift(cfg.trk_ki_shift),
+      .job_req(osc_job_req),
+      .job_rank(osc_job_rank),
+      .job_tbl_start(osc_job_start),
+      .job_tbl_count(osc_job_count),
+      .job_done(job.done),
+      .mrr_valid(cres.mrr_valid),
+      .mrr_slot(cres.mrr_slot),
+      .mrr_rank(cres.mrr_rank),
+      .mrr_data(cres.mrr_data),
+      .reads_idle(cres.idle),
+      .code_wr(code.wr),
+      .out_valid(osc_valid),
+      .out_rank(osc_out_rank),
+      .out_group(osc_group),
+      .out_value(osc_value),
+      .out_pop(osc_pop)
   );
 
 endmodule

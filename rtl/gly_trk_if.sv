@@ -3,7 +3,6 @@ interface gly_trk_if;
 
   logic settle_start;
   logic settle_abort;
-  logic [RANK_W-1:0] settle_rank;
   logic baseline;
   logic [RANK_W-1:0] baseline_rank;
   logic track;
@@ -12,9 +11,13 @@ interface gly_trk_if;
   logic settle_ok;
   logic busy;
 
-  modport seq(output settle_start, settle_abort, settle_rank, baseline, baseline_rank, track,
-              input settle_done, settle_ok, busy);
-  modport trk(input settle_start, settle_abort, settle_rank, baseline, baseline_rank, track,
-              output settle_done, settle_ok, busy);
+  modport seq(
+      output settle_start, settle_abort, baseline, baseline_rank, track,
+      input settle_done, settle_ok, busy
+  );
+  modport trk(
+      input settle_start, settle_abort, baseline, baseline_rank, track,
+      output settle_done, settle_ok, busy
+  );
 
 endinterface

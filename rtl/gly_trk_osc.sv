@@ -1,60 +1,64 @@
 module gly_trk_osc
   import gly_pkg::*;
 #(
-  parameter int RANKS = 2,
-  parameter int GROUPS = 20,
-  parameter int GROUP_BITS = 4,
-  parameter int FINE_W = 6,
-  localparam int LANES = GROUPS * GROUP_BITS,
-  localparam int CODE_W = COARSE_W + FINE_W,
-  localparam int SHW_W = RE_COARSE_W + FINE_W + 2
+    parameter int RANKS = 2,
+    parameter int GROUPS = 20,
+    parameter int GROUP_BITS = 4,
+    parameter int FINE_W = 6,
+    localparam int LANES = GROUPS * GROUP_BITS,
+    localparam int CODE_W = COARSE_W + FINE_W,
+    localparam int SHW_W = RE_COARSE_W + FINE_W + 2
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // run control
-  input  logic              start,
-  input  logic              store,
-  input  logic [RANK_W-1:0] start_rank,
-  input  logic              stop,
-  output logic              busy,
-  output logic [ RANKS-1:0] baseline_valid,
-  output logic [      15:0] first_count,
+    // run control
+    input  logic              start,
+    input  logic              store,
+    input  logic [RANK_W-1:0] start_rank,
+    input  logic              stop,
+    input  logic              fresh_all,
+    output logic              busy,
+    output logic [ RANKS-1:0] baseline_valid,
+    output logic [      15:0] first_count,
+    output logic              reject,
 
-  // settings
-  input logic [TBL_IDX_W-1:0] start_idx,
-  input logic [  TBL_IDX_W:0] start_cnt,
-  input logic [TBL_IDX_W-1:0] read_idx,
-  input logic [  TBL_IDX_W:0] read_cnt,
-  input logic [         15:0] wait_clks,
-  input logic [         15:0] gain,
+    // settings
+    input logic [TBL_IDX_W-1:0] start_idx,
+    input logic [  TBL_IDX_W:0] start_cnt,
+    input logic [TBL_IDX_W-1:0] read_idx,
+    input logic [  TBL_IDX_W:0] read_cnt,
+    input logic [         15:0] wait_clks,
+    input logic [         15:0] gain,
+    input logic [         15:0] lead,
+    input logic [         15:0] bound,
+    input logic [          3:0] rate_shift,
 
-  // table jobs
-  output logic                 job_req,
-  output logic [   RANK_W-1:0] job_rank,
-  output logic [TBL_IDX_W-1:0] job_tbl_start,
-  output logic [  TBL_IDX_W:0] job_tbl_count,
-  input  logic                 job_done,
+    // table jobs
+    output logic                 job_req,
+    output logic [   RANK_W-1:0] job_rank,
+    output logic [TBL_IDX_W-1:0] job_tbl_start,
+    output logic [  TBL_IDX_W:0] job_tbl_count,
+    input  logic                 job_done,
 
-  // mode-register reads and codes
-  input logic                                     mrr_valid,
-  input logic                                     mrr_slot,
-  input logic [RANK_W-1:0]                        mrr_rank,
-  input logic [GROUPS-1:0][MRD_W-1:0]             mrr_data,
-  input logic                                     reads_idle,
-  input logic [ RANKS-1:0][LANES-1:0][CODE_W-1:0] code_wr,
+    // mode-register reads and codes
+    input logic                                     mrr_valid,
+    input logic                                     mrr_slot,
+    input logic [RANK_W-1:0]                        mrr_rank,
+    input logic [GROUPS-1:0][MRD_W-1:0]             mrr_data,
+    input logic                                     reads_idle,
+    input logic [ RANKS-1:0][LANES-1:0][CODE_W-1:0] code_wr,
 
-  // group writes
-  output logic                             out_valid,
-  output logic [    RANK_W-1:0]            out_rank,
-  output logic [           4:0]            out_group,
-  output logic [GROUP_BITS-1:0][SHW_W-1:0] out_value,
-  input  logic                             out_pop
+    // group writes
+    output logic                             out_valid,
+    output logic [    RANK_W-1:0]            out_rank,
+    output logic [           4:0]            out_group,
+    output logic [GROUP_BITS-1:0][SHW_W-1:0] out_value,
+    input  logic                             out_pop
 );
 
   localparam int COUNT_W = 16;
   localparam int DELTA_W = COUNT_W + 1;
-  localparam int PRODUCT_W = DELTA_W + 16;
   localparam int GAIN_SHIFT = 8;
   localparam int SLOTS = RANKS * GROUPS;
   localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
@@ -63,10 +67,21 @@ module gly_trk_osc
   localparam int RESERVE_W = $clog2(FIFO_DEPTH + 1);
   localparam int ENTRY_W = RANK_W + 5 + GROUP_BITS * SHW_W;
 
+  // rate in 2^-20 count per clock, corrections in 2^-4 count
+  localparam int RATE_W = 20;
+  localparam int RATE_FRAC_W = 20;
+  localparam int CORR_FRAC_W = 4;
+  localparam int SPAN_W = 17;
+  localparam int PROD_W = RATE_W + SPAN_W;
+  localparam int INNOV_W = DELTA_W + RATE_FRAC_W + 2;
+  localparam int NUM_W = DELTA_W + CORR_FRAC_W + 2;
+  localparam int SCALED_W = NUM_W + 16;
+  localparam logic signed [INNOV_W-1:0] RATE_MAX = INNOV_W'((1 << (RATE_W - 1)) - 1);
+  localparam logic signed [INNOV_W-1:0] RATE_MIN = -RATE_MAX;
+
   // correction limit, one code range either way, keeps the sum inside the shadow word
-  localparam logic signed [PRODUCT_W-GAIN_SHIFT-1:0] CORR_MAX =
-      (PRODUCT_W - GAIN_SHIFT)'((1 << CODE_W) - 1);
-  localparam logic signed [PRODUCT_W-GAIN_SHIFT-1:0] CORR_MIN = -CORR_MAX;
+  localparam logic signed [SCALED_W-1:0] CORR_MAX = SCALED_W'((1 << CODE_W) - 1);
+  localparam logic signed [SCALED_W-1:0] CORR_MIN = -CORR_MAX;
 
   // reads can retire two cycles after the job reports done
   localparam logic [1:0] LAG = 2'd2;
@@ -93,6 +108,19 @@ module gly_trk_osc
   logic [RESERVE_W-1:0] reserved;
   logic issue;
   logic issue_last;
+  logic measured;
+
+  // measurement times
+  logic [15:0] read_clocks;
+  logic [RANKS-1:0][15:0] since;
+  logic [RANKS-1:0] fresh;
+  logic [15:0] run_elapsed;
+  logic [SPAN_W-1:0] run_span;
+  logic run_fresh;
+
+  // per group estimate, last accepted count and rate
+  logic [SLOTS-1:0][COUNT_W-1:0] last_count;
+  logic [SLOTS-1:0][RATE_W-1:0] rate;
 
   // baseline memory
   logic ram_en;
@@ -105,21 +133,70 @@ module gly_trk_osc
   logic c1_valid;
   logic [RANK_W-1:0] c1_rank;
   logic [4:0] c1_group;
+  logic [SLOT_W-1:0] c1_slot;
   logic [COUNT_W-1:0] c1_count;
+
   logic c2_valid;
   logic [RANK_W-1:0] c2_rank;
   logic [4:0] c2_group;
+  logic [SLOT_W-1:0] c2_slot;
+  logic [COUNT_W-1:0] c2_count;
   logic signed [DELTA_W-1:0] c2_delta;
-  logic signed [15:0] c2_gain;
+  logic signed [DELTA_W-1:0] c2_step;
+  logic signed [RATE_W-1:0] c2_rate;
   logic [GROUP_BITS-1:0][CODE_W-1:0] c2_codes;
+  logic [DELTA_W-1:0] c2_distance;
+
   logic c3_valid;
   logic [RANK_W-1:0] c3_rank;
   logic [4:0] c3_group;
-  logic signed [PRODUCT_W-1:0] c3_product;
+  logic [SLOT_W-1:0] c3_slot;
+  logic [COUNT_W-1:0] c3_count;
+  logic signed [DELTA_W-1:0] c3_delta;
+  logic signed [DELTA_W-1:0] c3_step;
+  logic signed [RATE_W-1:0] c3_rate;
+  logic signed [PROD_W-1:0] c3_advance;
+  logic c3_keep;
   logic [GROUP_BITS-1:0][CODE_W-1:0] c3_codes;
-  logic signed [PRODUCT_W-GAIN_SHIFT-1:0] c3_scaled;
-  logic signed [CODE_W:0] c3_corr;
-  logic [GROUP_BITS-1:0][SHW_W-1:0] c3_value;
+  logic signed [INNOV_W-1:0] c3_innovation;
+  logic signed [INNOV_W-1:0] c3_sum;
+  logic signed [RATE_W-1:0] c3_rate_new;
+
+  logic c4_valid;
+  logic [RANK_W-1:0] c4_rank;
+  logic [4:0] c4_group;
+  logic signed [DELTA_W-1:0] c4_delta;
+  logic signed [RATE_W-1:0] c4_rate;
+  logic c4_keep;
+  logic [GROUP_BITS-1:0][CODE_W-1:0] c4_codes;
+
+  logic c5_valid;
+  logic [RANK_W-1:0] c5_rank;
+  logic [4:0] c5_group;
+  logic signed [DELTA_W-1:0] c5_delta;
+  logic signed [PROD_W-1:0] c5_lead;
+  logic c5_keep;
+  logic [GROUP_BITS-1:0][CODE_W-1:0] c5_codes;
+
+  logic c6_valid;
+  logic [RANK_W-1:0] c6_rank;
+  logic [4:0] c6_group;
+  logic signed [NUM_W-1:0] c6_number;
+  logic signed [15:0] c6_gain;
+  logic c6_keep;
+  logic [GROUP_BITS-1:0][CODE_W-1:0] c6_codes;
+
+  logic c7_valid;
+  logic [RANK_W-1:0] c7_rank;
+  logic [4:0] c7_group;
+  logic signed [SCALED_W-1:0] c7_product;
+  logic c7_keep;
+  logic [GROUP_BITS-1:0][CODE_W-1:0] c7_codes;
+  logic signed [SCALED_W-1:0] c7_scaled;
+  logic signed [CODE_W:0] c7_corr;
+  logic [GROUP_BITS-1:0][SHW_W-1:0] c7_value;
+  logic push;
+  logic drop;
 
   logic fifo_valid;
   logic [ENTRY_W-1:0] fifo_data;
@@ -200,7 +277,10 @@ module gly_trk_osc
         end
 
         OSC_FLUSH: begin
-          if (!c1_valid && !c2_valid && !c3_valid && (reserved == '0)) state <= OSC_IDLE;
+          if (!c1_valid && !c2_valid && !c3_valid && !c4_valid && !c5_valid && !c6_valid &&
+              !c7_valid && (reserved == '0)) begin
+            state <= OSC_IDLE;
+          end
         end
 
         default: state <= OSC_IDLE;
@@ -212,6 +292,52 @@ module gly_trk_osc
   assign job_rank = rank;
   assign job_tbl_start = (state == OSC_READ) ? read_idx : start_idx;
   assign job_tbl_count = (state == OSC_READ) ? read_cnt : start_cnt;
+
+  assign measured = (state == OSC_DRAIN) && !stop && (gap == '0) && reads_idle;
+
+  // The count stands for the middle of the wait, so its age at the end of the
+  // measurement is half the wait plus the read range and the drain.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_clocks <= '0;
+      since <= '0;
+      fresh <= '0;
+      run_elapsed <= '0;
+      run_span <= '0;
+      run_fresh <= 1'b0;
+    end else begin
+      if ((state == OSC_WAIT) && (timer == '0)) begin
+        read_clocks <= '0;
+      end else if (read_clocks != '1) begin
+        read_clocks <= read_clocks + 16'd1;
+      end
+
+      for (int r = 0; r < RANKS; r++) begin
+        if (measured && (rank == RANK_W'(r))) begin
+          since[r] <= '0;
+        end else if (since[r] != '1) begin
+          since[r] <= since[r] + 16'd1;
+        end
+
+        if (fresh_all || (measured && store_run && (rank == RANK_W'(r)))) begin
+          fresh[r] <= 1'b1;
+        end else if (measured && (rank == RANK_W'(r))) begin
+          fresh[r] <= 1'b0;
+        end
+      end
+
+      if (measured) begin
+        run_span  <= SPAN_W'(lead) + SPAN_W'(read_clocks) + SPAN_W'(wait_clks >> 1);
+        run_fresh <= store_run;
+        for (int r = 0; r < RANKS; r++) begin
+          if (rank == RANK_W'(r)) begin
+            run_elapsed <= since[r];
+            run_fresh   <= fresh[r] || store_run;
+          end
+        end
+      end
+    end
+  end
 
   // slot 0 is the low byte of a group's count, slot 1 the high byte
   always_ff @(posedge clk) begin
@@ -261,42 +387,44 @@ module gly_trk_osc
   assign ram_wdata = {counts[group], group_codes};
 
   gly_ram_sp #(
-    .DEPTH(SLOTS),
-    .WIDTH(WORD_W)
+      .DEPTH(SLOTS),
+      .WIDTH(WORD_W)
   ) u_baseline (
-    .clk(clk),
-    .en(ram_en),
-    .we(ram_we),
-    .addr(slot),
-    .wdata(ram_wdata),
-    .rdata(ram_rdata)
+      .clk(clk),
+      .en(ram_en),
+      .we(ram_we),
+      .addr(slot),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
   );
 
-  // queue space is reserved when a group is read
+  // queue space is reserved when a group is read and released when a rejected group leaves
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved <= '0;
     end else begin
-      unique case ({
-        issue && !store_run, out_pop
-      })
-        2'b10:   reserved <= reserved + RESERVE_W'(1);
-        2'b01:   reserved <= reserved - RESERVE_W'(1);
-        default: ;
-      endcase
+      reserved <= reserved + RESERVE_W'(issue && !store_run) - RESERVE_W'(out_pop) - RESERVE_W'(drop);
     end
   end
 
-  // baseline word of the group
+  // estimates of the group
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       c1_valid <= 1'b0;
       c2_valid <= 1'b0;
       c3_valid <= 1'b0;
+      c4_valid <= 1'b0;
+      c5_valid <= 1'b0;
+      c6_valid <= 1'b0;
+      c7_valid <= 1'b0;
     end else begin
-      c1_valid <= issue && !store_run;
+      c1_valid <= issue;
       c2_valid <= c1_valid;
       c3_valid <= c2_valid;
+      c4_valid <= c3_valid;
+      c5_valid <= c4_valid;
+      c6_valid <= c5_valid && !store_run;
+      c7_valid <= c6_valid;
     end
   end
 
@@ -304,53 +432,125 @@ module gly_trk_osc
     if (issue) begin
       c1_rank  <= rank;
       c1_group <= group;
+      c1_slot  <= slot;
       c1_count <= counts[group];
     end
   end
 
-  // difference against the baseline
+  // difference against the baseline and the last count
   always_ff @(posedge clk) begin
     if (c1_valid) begin
       c2_rank  <= c1_rank;
       c2_group <= c1_group;
+      c2_slot  <= c1_slot;
+      c2_count <= c1_count;
       c2_delta <= $signed({1'b0, c1_count}) - $signed({1'b0, ram_rdata[WORD_W-1-:COUNT_W]});
-      c2_gain  <= $signed(gain);
+      c2_step  <= $signed({1'b0, c1_count}) - $signed({1'b0, last_count[c1_slot]});
+      c2_rate  <= run_fresh ? '0 : $signed(rate[c1_slot]);
       c2_codes <= ram_rdata[GROUP_BITS*CODE_W-1:0];
     end
   end
 
-  // shared multiplier, registered on both sides
+  assign c2_distance = c2_delta[DELTA_W-1] ? DELTA_W'(-c2_delta) : DELTA_W'(c2_delta);
+
   always_ff @(posedge clk) begin
     if (c2_valid) begin
       c3_rank <= c2_rank;
       c3_group <= c2_group;
-      c3_product <= PRODUCT_W'(c2_delta) * PRODUCT_W'(c2_gain);
+      c3_slot <= c2_slot;
+      c3_count <= c2_count;
+      c3_delta <= c2_delta;
+      c3_step <= c2_step;
+      c3_rate <= c2_rate;
+      c3_advance <= PROD_W'(c2_rate) * $signed({1'b0, run_elapsed});
+      c3_keep <= store_run || (bound == '0) || (c2_distance <= DELTA_W'(bound));
       c3_codes <= c2_codes;
     end
   end
 
+  // rate update, skipped on the first count after a baseline or a settle start
   always_comb begin
-    c3_scaled = c3_product[PRODUCT_W-1:GAIN_SHIFT];
-    if (c3_scaled > CORR_MAX) c3_corr = CORR_MAX[CODE_W:0];
-    else if (c3_scaled < CORR_MIN) c3_corr = CORR_MIN[CODE_W:0];
-    else c3_corr = c3_scaled[CODE_W:0];
-    for (int b = 0; b < GROUP_BITS; b++) begin
-      c3_value[b] = SHW_W'(c3_codes[b]) + SHW_W'(c3_corr);
+    c3_innovation = (INNOV_W'(c3_step) <<< RATE_FRAC_W) - INNOV_W'(c3_advance);
+    c3_sum = INNOV_W'(c3_rate) + (c3_innovation >>> rate_shift);
+    if (run_fresh) c3_rate_new = '0;
+    else if (c3_sum > RATE_MAX) c3_rate_new = RATE_W'(RATE_MAX);
+    else if (c3_sum < RATE_MIN) c3_rate_new = RATE_W'(RATE_MIN);
+    else c3_rate_new = RATE_W'(c3_sum);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_count <= '0;
+      rate <= '0;
+    end else if (c3_valid && c3_keep) begin
+      last_count[c3_slot] <= c3_count;
+      rate[c3_slot] <= c3_rate_new;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (c3_valid) begin
+      c4_rank  <= c3_rank;
+      c4_group <= c3_group;
+      c4_delta <= c3_delta;
+      c4_rate  <= c3_rate_new;
+      c4_keep  <= c3_keep;
+      c4_codes <= c3_codes;
+    end
+    if (c4_valid) begin
+      c5_rank  <= c4_rank;
+      c5_group <= c4_group;
+      c5_delta <= c4_delta;
+      c5_lead  <= PROD_W'(c4_rate) * $signed({1'b0, run_span});
+      c5_keep  <= c4_keep;
+      c5_codes <= c4_codes;
+    end
+    if (c5_valid) begin
+      c6_rank <= c5_rank;
+      c6_group <= c5_group;
+      c6_number <= (NUM_W'(c5_delta) <<< CORR_FRAC_W) +
+          NUM_W'(c5_lead >>> (RATE_FRAC_W - CORR_FRAC_W));
+      c6_gain <= $signed(gain);
+      c6_keep <= c5_keep;
+      c6_codes <= c5_codes;
+    end
+    if (c6_valid) begin
+      c7_rank    <= c6_rank;
+      c7_group   <= c6_group;
+      c7_product <= SCALED_W'(c6_number) * SCALED_W'(c6_gain);
+      c7_keep    <= c6_keep;
+      c7_codes   <= c6_codes;
+    end
+  end
+
+  // scaled correction, rounded to nearest
+  always_comb begin
+    c7_scaled = (c7_product + SCALED_W'(1 << (GAIN_SHIFT + CORR_FRAC_W - 1))) >>>
+        (GAIN_SHIFT + CORR_FRAC_W);
+    if (c7_scaled > CORR_MAX) c7_corr = CORR_MAX[CODE_W:0];
+    else if (c7_scaled < CORR_MIN) c7_corr = CORR_MIN[CODE_W:0];
+    else c7_corr = c7_scaled[CODE_W:0];
+    for (int b = 0; b < GROUP_BITS; b++) begin
+      c7_value[b] = SHW_W'(c7_codes[b]) + SHW_W'(c7_corr);
+    end
+  end
+
+  assign push   = c7_valid && c7_keep;
+  assign drop   = c7_valid && !c7_keep;
+  assign reject = drop;
+
   gly_trk_fifo #(
-    .WIDTH(ENTRY_W),
-    .DEPTH(FIFO_DEPTH)
+      .WIDTH(ENTRY_W),
+      .DEPTH(FIFO_DEPTH)
   ) u_queue (
-    .clk(clk),
-    .rst_n(rst_n),
-    .push(c3_valid),
-    .push_data({c3_rank, c3_group, c3_value}),
-    .pop(out_pop),
-    .valid(fifo_valid),
-    .data(fifo_data),
-    .count(fifo_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push),
+      .push_data({c7_rank, c7_group, c7_value}),
+      .pop(out_pop),
+      .valid(fifo_valid),
+      .data(fifo_data),
+      .count(fifo_count)
   );
 
   assign out_valid = fifo_valid;
@@ -358,6 +558,6 @@ module gly_trk_osc
 
   assign busy = (state != OSC_IDLE) || (reserved != '0);
 
-  assign unused_bits = ^{fifo_count, c3_product[GAIN_SHIFT-1:0]};
+  assign unused_bits = ^fifo_count;
 
 endmodule

@@ -1,60 +1,64 @@
 module gly_trk_pi
   import gly_pkg::*;
 #(
-  parameter int RANKS = 2,
-  parameter int GROUPS = 20,
-  parameter int GROUP_BITS = 4,
-  parameter int FINE_W = 6,
-  parameter int VOTE_W = 14,
-  localparam int LANES = GROUPS * GROUP_BITS,
-  localparam int CODE_W = COARSE_W + FINE_W,
-  localparam int SHW_W = RE_COARSE_W + FINE_W + 2
+    parameter int RANKS = 2,
+    parameter int GROUPS = 20,
+    parameter int GROUP_BITS = 4,
+    parameter int FINE_W = 6,
+    parameter int VOTE_W = 14,
+    localparam int LANES = GROUPS * GROUP_BITS,
+    localparam int CODE_W = COARSE_W + FINE_W,
+    localparam int SHW_W = RE_COARSE_W + FINE_W + 2
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // pass control
-  input  logic              start,
-  input  logic              init,
-  input  logic              settle,
-  input  logic [RANK_W-1:0] settle_rank,
-  input  logic [ RANKS-1:0] rank_mask,
-  input  logic              stop,
-  input  logic              settle_reset,
-  input  logic [       3:0] kp_shift,
-  input  logic [       3:0] ki_shift,
-  output logic              busy,
-  output logic              moved,
+    // pass control
+    input  logic             start,
+    input  logic             init,
+    input  logic             settle,
+    input  logic [RANKS-1:0] rank_mask,
+    input  logic             stop,
+    input  logic             settle_reset,
+    input  logic [      3:0] kp_shift,
+    input  logic [      3:0] ki_shift,
+    input  logic [     15:0] lead,
+    input  logic [     15:0] elapsed,
+    output logic             busy,
+    output logic             moved,
 
-  // votes and active codes
-  output logic                                          take,
-  output logic [    RANK_W-1:0]                         take_rank,
-  output logic [           4:0]                         take_group,
-  input  logic [GROUP_BITS-1:0][VOTE_W-1:0]             take_diff,
-  input  logic [GROUP_BITS-1:0][VOTE_W-1:0]             take_total,
-  input  logic [     RANKS-1:0][ LANES-1:0][CODE_W-1:0] code_rd,
+    // votes and active codes
+    output logic                                          take,
+    output logic [    RANK_W-1:0]                         take_rank,
+    output logic [           4:0]                         take_group,
+    input  logic [GROUP_BITS-1:0][VOTE_W-1:0]             take_diff,
+    input  logic [GROUP_BITS-1:0][VOTE_W-1:0]             take_total,
+    input  logic [     RANKS-1:0][ LANES-1:0][CODE_W-1:0] code_rd,
 
-  // group writes
-  output logic                             out_valid,
-  output logic [    RANK_W-1:0]            out_rank,
-  output logic [           4:0]            out_group,
-  output logic [GROUP_BITS-1:0][SHW_W-1:0] out_value,
-  input  logic                             out_pop
+    // group writes
+    output logic                             out_valid,
+    output logic [    RANK_W-1:0]            out_rank,
+    output logic [           4:0]            out_group,
+    output logic [GROUP_BITS-1:0][SHW_W-1:0] out_value,
+    input  logic                             out_pop
 );
 
-  // fixed point
+  // fixed point, phase in 2^-16 and rate in 2^-24 fine step per clock
   localparam int FRAC_W = 16;
+  localparam int RATE_FRAC_W = 8;
   localparam int PHASE_W = CODE_W + 2 + FRAC_W;
-  localparam int INTEG_W = FRAC_W + 5;
-  localparam int TERM_W = VOTE_W + FRAC_W;
-  localparam int SUM_W = TERM_W + 2;
-  localparam int STATE_W = PHASE_W + INTEG_W;
-  localparam int TARGET_W = CODE_W + 2;
-  localparam logic signed [TERM_W:0] INTEG_MAX = (TERM_W + 1)'((1 << (INTEG_W - 1)) - 1);
-  localparam logic signed [TERM_W:0] INTEG_MIN = -INTEG_MAX;
-
-  // the target never leads the active code by more than one window's move
-  localparam int LEAD = 2;
+  localparam int RATE_W = 20;
+  localparam int TERM_W = VOTE_W + FRAC_W + 1;
+  localparam int PROD_W = RATE_W + 17;
+  localparam int SUM_W = ((PHASE_W > TERM_W) ? PHASE_W : TERM_W) + 3;
+  localparam int STATE_W = PHASE_W + RATE_W + CODE_W;
+  localparam logic signed [SUM_W-1:0] PHASE_MAX = SUM_W'((1 << (PHASE_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] PHASE_MIN = -PHASE_MAX;
+  localparam logic signed [SUM_W+RATE_FRAC_W-1:0] RATE_MAX =
+      (SUM_W + RATE_FRAC_W)'((1 << (RATE_W - 1)) - 1);
+  localparam logic signed [SUM_W+RATE_FRAC_W-1:0] RATE_MIN = -RATE_MAX;
+  localparam logic signed [SUM_W-1:0] TARGET_MAX = SUM_W'((1 << (SHW_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] TARGET_MIN = -SUM_W'(1 << (SHW_W - 1));
 
   // settle
   localparam int MIN_VOTES = 16;
@@ -108,60 +112,86 @@ module gly_trk_pi
   logic [STATE_W-1:0] write_state;
   logic [1:0][STATE_W-1:0] bank_rdata;
 
-  // stage 1
+  // stage 1, state and votes
   logic s1_valid;
   meta_t s1_meta;
-  logic signed [PHASE_W-1:0] s1_phase;
-  logic signed [INTEG_W-1:0] s1_integ;
-  logic signed [VOTE_W-1:0] s1_err;
-  logic signed [TERM_W-1:0] s1_wide;
-  logic signed [TERM_W-1:0] s1_p_term;
-  logic signed [TERM_W-1:0] s1_i_term;
-  logic signed [TERM_W:0] s1_integ_sum;
-  logic signed [INTEG_W-1:0] s1_integ_new;
-
-  // stage 2
   logic s2_valid;
   meta_t s2_meta;
   logic signed [PHASE_W-1:0] s2_phase;
-  logic signed [INTEG_W-1:0] s2_integ;
-  logic signed [INTEG_W-1:0] s2_integ_new;
-  logic signed [TERM_W-1:0] s2_p_term;
+  logic signed [RATE_W-1:0] s2_rate;
+  logic [CODE_W-1:0] s2_last;
   logic signed [VOTE_W-1:0] s2_err;
   logic [VOTE_W-1:0] s2_total;
   logic [CODE_W-1:0] s2_code;
+
+  // stage 2, settle decision and products
   logic [VOTE_W-1:0] s2_size;
   logic s2_one_sided;
-  logic s2_stay;
+  logic s2_settled;
+  logic s2_was_up;
+  logic s2_was_down;
+  logic s2_early;
+  logic s2_late;
   logic s2_up;
   logic s2_down;
-  logic [LANES-1:0] moved_up;
-  logic [LANES-1:0] moved_down;
-  logic [LANES-1:0] finished;
+  logic [RANKS-1:0][LANES-1:0] moved_up;
+  logic [RANKS-1:0][LANES-1:0] moved_down;
+  logic [RANKS-1:0][LANES-1:0] voted_up;
+  logic [RANKS-1:0][LANES-1:0] voted_down;
 
-  // stage 3
   logic s3_valid;
   meta_t s3_meta;
-  logic signed [SUM_W-1:0] s3_sum;
-  logic signed [INTEG_W-1:0] s3_integ;
-  logic signed [INTEG_W-1:0] s3_integ_new;
+  logic signed [PHASE_W-1:0] s3_phase;
+  logic signed [RATE_W-1:0] s3_rate;
+  logic signed [PROD_W-1:0] s3_advance;
+  logic signed [TERM_W-1:0] s3_vote;
+  logic s3_counted;
+  logic s3_same;
   logic [CODE_W-1:0] s3_code;
   logic [1:0] s3_move;
-  logic signed [SUM_W-1:0] s3_high;
-  logic signed [SUM_W-1:0] s3_low;
-  logic s3_over;
-  logic s3_under;
-  logic signed [PHASE_W-1:0] s3_phase_new;
-  logic signed [INTEG_W-1:0] s3_integ_final;
 
-  // stage 4
+  // stage 4, innovation
   logic s4_valid;
   meta_t s4_meta;
-  logic signed [PHASE_W-1:0] s4_phase;
+  logic signed [SUM_W-1:0] s4_predicted;
+  logic signed [SUM_W-1:0] s4_measured;
+  logic signed [RATE_W-1:0] s4_rate;
+  logic s4_use;
   logic [CODE_W-1:0] s4_code;
   logic [1:0] s4_move;
-  logic signed [PHASE_W:0] s4_rounded;
-  logic [SHW_W-1:0] s4_target;
+
+  // stage 5, state update and write
+  logic s5_valid;
+  meta_t s5_meta;
+  logic signed [SUM_W-1:0] s5_predicted;
+  logic signed [SUM_W-1:0] s5_innovation;
+  logic signed [RATE_W-1:0] s5_rate;
+  logic [CODE_W-1:0] s5_code;
+  logic [1:0] s5_move;
+  logic signed [SUM_W-1:0] s5_phase_sum;
+  logic signed [SUM_W+RATE_FRAC_W-1:0] s5_rate_step;
+  logic signed [SUM_W+RATE_FRAC_W-1:0] s5_rate_sum;
+  logic signed [PHASE_W-1:0] s5_phase_new;
+  logic signed [RATE_W-1:0] s5_rate_new;
+
+  // stage 6, lead product
+  logic s6_valid;
+  meta_t s6_meta;
+  logic signed [PHASE_W-1:0] s6_phase;
+  logic signed [RATE_W-1:0] s6_rate;
+  logic [CODE_W-1:0] s6_code;
+  logic [1:0] s6_move;
+
+  // stage 7, target and group word
+  logic s7_valid;
+  meta_t s7_meta;
+  logic signed [PHASE_W-1:0] s7_phase;
+  logic signed [PROD_W-1:0] s7_lead;
+  logic [CODE_W-1:0] s7_code;
+  logic [1:0] s7_move;
+  logic signed [SUM_W-1:0] s7_sum;
+  logic signed [SUM_W-1:0] s7_rounded;
+  logic [SHW_W-1:0] s7_target;
   logic [GROUP_BITS-1:0][SHW_W-1:0] collected;
   logic [GROUP_BITS-1:0][SHW_W-1:0] complete;
   logic push;
@@ -181,11 +211,11 @@ module gly_trk_pi
     end
   end
 
-  assign writes = mode_settle || (!mode_init && rank_enabled);
+  assign writes = !mode_init && rank_enabled;
   assign group_go = issuing && (lane == '0) && even && !stop &&
       (!writes || (reserved < RESERVE_W'(FIFO_DEPTH)));
   assign issue = group_go || (issuing && (lane != '0));
-  assign last_group = (group == 5'(GROUPS - 1)) && (mode_settle || (rank == RANK_W'(RANKS - 1)));
+  assign last_group = (group == 5'(GROUPS - 1)) && (rank == RANK_W'(RANKS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -205,7 +235,7 @@ module gly_trk_pi
         issuing <= 1'b1;
         mode_init <= init;
         mode_settle <= settle;
-        rank <= settle ? settle_rank : '0;
+        rank <= '0;
         group <= '0;
         lane <= '0;
         index <= '0;
@@ -246,14 +276,14 @@ module gly_trk_pi
   end
 
   assign issue_meta = '{
-      last: lane == LANE_IDX_W'(GROUP_BITS - 1),
-      write: writes,
-      bank: index[0],
-      addr: BANK_AW'(index >> 1),
-      rank: rank,
-      group: group,
-      lane: lane
-    };
+          last: lane == LANE_IDX_W'(GROUP_BITS - 1),
+          write: writes,
+          bank: index[0],
+          addr: BANK_AW'(index >> 1),
+          rank: rank,
+          group: group,
+          lane: lane
+      };
 
   // group fetch
   assign take = group_go;
@@ -273,226 +303,259 @@ module gly_trk_pi
   end
 
   // Groups start an even number of cycles into the pass and lanes alternate
-  // banks, so the write of a lane three cycles after its read always meets
+  // banks, so the write of a lane five cycles after its read always meets
   // the other bank.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      bank_we[k]   = s3_valid && !mode_settle && (s3_meta.bank == 1'(k));
-      bank_en[k]   = bank_we[k] || (issue && !mode_settle && (index[0] == 1'(k)));
-      bank_addr[k] = bank_we[k] ? s3_meta.addr : issue_meta.addr;
+      bank_we[k]   = s5_valid && (s5_meta.bank == 1'(k));
+      bank_en[k]   = bank_we[k] || (issue && (index[0] == 1'(k)));
+      bank_addr[k] = bank_we[k] ? s5_meta.addr : issue_meta.addr;
     end
   end
 
-  assign write_state = {s3_phase_new, s3_integ_final};
+  assign write_state = {s5_phase_new, s5_rate_new, s5_code};
 
   for (genvar k = 0; k < 2; k++) begin : g_bank
     gly_ram_sp #(
-      .DEPTH(BANK_DEPTH),
-      .WIDTH(STATE_W)
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(STATE_W)
     ) u_state (
-      .clk(clk),
-      .en(bank_en[k]),
-      .we(bank_we[k]),
-      .addr(bank_addr[k]),
-      .wdata(write_state),
-      .rdata(bank_rdata[k])
+        .clk(clk),
+        .en(bank_en[k]),
+        .we(bank_we[k]),
+        .addr(bank_addr[k]),
+        .wdata(write_state),
+        .rdata(bank_rdata[k])
     );
   end
 
-  // integrator and gain terms
+  // state and votes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
-    end else begin
-      s1_valid <= issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) s1_meta <= issue_meta;
-  end
-
-  always_comb begin
-    {s1_phase, s1_integ} = bank_rdata[s1_meta.bank];
-    s1_err = $signed(take_diff[s1_meta.lane]);
-    s1_wide = TERM_W'(s1_err) <<< FRAC_W;
-    s1_p_term = s1_wide >>> kp_shift;
-    s1_i_term = s1_wide >>> ki_shift;
-    s1_integ_sum = (TERM_W + 1)'(s1_integ) + (TERM_W + 1)'(s1_i_term);
-    if (s1_integ_sum > INTEG_MAX) s1_integ_new = INTEG_MAX[INTEG_W-1:0];
-    else if (s1_integ_sum < INTEG_MIN) s1_integ_new = INTEG_MIN[INTEG_W-1:0];
-    else s1_integ_new = s1_integ_sum[INTEG_W-1:0];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
       s2_valid <= 1'b0;
     end else begin
+      s1_valid <= issue;
       s2_valid <= s1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (issue) s1_meta <= issue_meta;
     if (s1_valid) begin
       s2_meta <= s1_meta;
-      s2_phase <= s1_phase;
-      s2_integ <= s1_integ;
-      s2_integ_new <= s1_integ_new;
-      s2_p_term <= s1_p_term;
-      s2_err <= s1_err;
+      {s2_phase, s2_rate, s2_last} <= bank_rdata[s1_meta.bank];
+      s2_err <= $signed(take_diff[s1_meta.lane]);
       s2_total <= take_total[s1_meta.lane];
       s2_code <= codes_q[s1_meta.lane];
     end
   end
 
-  // phase sum and settle decision
+  // settle decision
   always_comb begin
     s2_size = s2_err[VOTE_W-1] ? VOTE_W'(-s2_err) : VOTE_W'(s2_err);
     s2_one_sided = (s2_total >= VOTE_W'(MIN_VOTES)) && ({s2_size, 2'b00} >= {2'b00, s2_total});
-    s2_stay = 1'b0;
-    for (int l = 0; l < LANES; l++) begin
-      if ((s2_meta.group == 5'(l / GROUP_BITS)) && (s2_meta.lane == LANE_IDX_W'(l % GROUP_BITS))) begin
-        s2_stay = finished[l];
+    s2_settled = 1'b0;
+    s2_was_up = 1'b0;
+    s2_was_down = 1'b0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if ((s2_meta.rank == RANK_W'(r)) && (s2_meta.group == 5'(l / GROUP_BITS)) &&
+            (s2_meta.lane == LANE_IDX_W'(l % GROUP_BITS))) begin
+          s2_settled  = moved_up[r][l] && moved_down[r][l];
+          s2_was_up   = voted_up[r][l];
+          s2_was_down = voted_down[r][l];
+        end
       end
     end
-    s2_up   = s2_one_sided && !s2_err[VOTE_W-1] && (s2_code != CODE_MAX) && !s2_stay;
-    s2_down = s2_one_sided && s2_err[VOTE_W-1] && (s2_code != '0) && !s2_stay;
+    s2_early = s2_one_sided && !s2_err[VOTE_W-1];
+    s2_late = s2_one_sided && s2_err[VOTE_W-1];
+    s2_up = s2_early && (!s2_settled || s2_was_up) && (s2_code != CODE_MAX);
+    s2_down = s2_late && (!s2_settled || s2_was_down) && (s2_code != '0);
   end
 
+  // A lane that has moved both ways has crossed its centre. It then moves
+  // only on two rounds in a row that point the same way, and its moves no
+  // longer hold the step open.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       moved_up <= '0;
       moved_down <= '0;
-      finished <= '0;
+      voted_up <= '0;
+      voted_down <= '0;
       moved <= 1'b0;
     end else if (settle_reset) begin
       moved_up <= '0;
       moved_down <= '0;
-      finished <= '0;
+      voted_up <= '0;
+      voted_down <= '0;
       moved <= 1'b0;
     end else begin
       if (start && !issuing) moved <= 1'b0;
-      if (s2_valid && mode_settle) begin
-        for (int l = 0; l < LANES; l++) begin
-          if ((s2_meta.group == 5'(l / GROUP_BITS)) &&
-              (s2_meta.lane == LANE_IDX_W'(l % GROUP_BITS))) begin
-            if (s2_up) begin
-              moved_up[l] <= 1'b1;
-              finished[l] <= moved_down[l];
-              moved <= 1'b1;
-            end else if (s2_down) begin
-              moved_down[l] <= 1'b1;
-              finished[l] <= moved_up[l];
-              moved <= 1'b1;
+      if (s2_valid && mode_settle && s2_meta.write) begin
+        for (int r = 0; r < RANKS; r++) begin
+          for (int l = 0; l < LANES; l++) begin
+            if ((s2_meta.rank == RANK_W'(r)) && (s2_meta.group == 5'(l / GROUP_BITS)) &&
+                (s2_meta.lane == LANE_IDX_W'(l % GROUP_BITS))) begin
+              if (s2_up) moved_up[r][l] <= 1'b1;
+              if (s2_down) moved_down[r][l] <= 1'b1;
+              voted_up[r][l]   <= s2_early;
+              voted_down[r][l] <= s2_late;
             end
           end
         end
+        if ((s2_up || s2_down) && !s2_settled) moved <= 1'b1;
       end
     end
   end
 
+  // rate advance and vote term
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
+      s5_valid <= 1'b0;
     end else begin
       s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
+      s5_valid <= s4_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
       s3_meta <= s2_meta;
-      s3_sum <= SUM_W'(s2_phase) + SUM_W'(s2_p_term) + SUM_W'(s2_integ_new);
-      s3_integ <= s2_integ;
-      s3_integ_new <= s2_integ_new;
+      s3_phase <= s2_phase;
+      s3_rate <= s2_rate;
+      s3_advance <= PROD_W'(s2_rate) * $signed({1'b0, elapsed});
+      s3_vote <= (TERM_W'(s2_err) <<< FRAC_W) >>> kp_shift;
+      s3_counted <= s2_total >= VOTE_W'(MIN_VOTES);
+      s3_same <= mode_settle || (s2_code == s2_last);
       s3_code <= s2_code;
-      if (s2_up) s3_move <= 2'b01;
+      if (!mode_settle) s3_move <= 2'b00;
+      else if (s2_up) s3_move <= 2'b01;
       else if (s2_down) s3_move <= 2'b11;
       else s3_move <= 2'b00;
     end
   end
 
-  // lead limit and state write
-  always_comb begin
-    s3_high  = (SUM_W'(s3_code) + SUM_W'(LEAD)) <<< FRAC_W;
-    s3_low   = (SUM_W'(s3_code) - SUM_W'(LEAD)) <<< FRAC_W;
-    s3_over  = s3_sum > s3_high;
-    s3_under = s3_sum < s3_low;
-
-    if (s3_over) s3_phase_new = PHASE_W'(s3_high);
-    else if (s3_under) s3_phase_new = PHASE_W'(s3_low);
-    else s3_phase_new = PHASE_W'(s3_sum);
-
-    // conditional integration keeps the integrator from winding up
-    if ((s3_over && (s3_integ_new > s3_integ)) || (s3_under && (s3_integ_new < s3_integ))) begin
-      s3_integ_final = s3_integ;
-    end else begin
-      s3_integ_final = s3_integ_new;
+  // prediction and measurement
+  always_ff @(posedge clk) begin
+    if (s3_valid) begin
+      s4_meta <= s3_meta;
+      s4_predicted <= SUM_W'(s3_phase) + SUM_W'(s3_advance >>> RATE_FRAC_W);
+      s4_measured <= (SUM_W'(s3_code) <<< FRAC_W) + SUM_W'(s3_vote);
+      s4_rate <= s3_rate;
+      s4_use <= s3_counted && s3_same;
+      s4_code <= s3_code;
+      s4_move <= s3_move;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_valid) begin
+      s5_meta <= s4_meta;
+      s5_predicted <= s4_predicted;
+      s5_innovation <= s4_use ? s4_measured - s4_predicted : '0;
+      s5_rate <= s4_rate;
+      s5_code <= s4_code + CODE_W'($signed(s4_move));
+      s5_move <= s4_move;
+    end
+  end
+
+  // phase takes half the innovation and the rate a shifted share
+  always_comb begin
+    s5_phase_sum = s5_predicted + (s5_innovation >>> 1);
+    s5_rate_step = ((SUM_W + RATE_FRAC_W)'(s5_innovation) <<< RATE_FRAC_W) >>> ki_shift;
+    s5_rate_sum  = (SUM_W + RATE_FRAC_W)'(s5_rate) + s5_rate_step;
+
+    if (s5_phase_sum > PHASE_MAX) s5_phase_new = PHASE_W'(PHASE_MAX);
+    else if (s5_phase_sum < PHASE_MIN) s5_phase_new = PHASE_W'(PHASE_MIN);
+    else s5_phase_new = PHASE_W'(s5_phase_sum);
+
+    if (s5_rate_sum > RATE_MAX) s5_rate_new = RATE_W'(RATE_MAX);
+    else if (s5_rate_sum < RATE_MIN) s5_rate_new = RATE_W'(RATE_MIN);
+    else s5_rate_new = RATE_W'(s5_rate_sum);
 
     if (mode_init) begin
-      s3_phase_new   = PHASE_W'(s3_code) <<< FRAC_W;
-      s3_integ_final = '0;
+      s5_phase_new = PHASE_W'(s5_code) <<< FRAC_W;
+      s5_rate_new  = '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s4_valid <= 1'b0;
+      s6_valid <= 1'b0;
+      s7_valid <= 1'b0;
     end else begin
-      s4_valid <= s3_valid;
+      s6_valid <= s5_valid;
+      s7_valid <= s6_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid) begin
-      s4_meta  <= s3_meta;
-      s4_phase <= s3_phase_new;
-      s4_code  <= s3_code;
-      s4_move  <= s3_move;
+    if (s5_valid) begin
+      s6_meta  <= s5_meta;
+      s6_phase <= s5_phase_new;
+      s6_rate  <= s5_rate_new;
+      s6_code  <= s5_code;
+      s6_move  <= s5_move;
+    end
+    if (s6_valid) begin
+      s7_meta  <= s6_meta;
+      s7_phase <= s6_phase;
+      s7_lead  <= PROD_W'(s6_rate) * $signed({1'b0, lead});
+      s7_code  <= s6_code;
+      s7_move  <= s6_move;
     end
   end
 
-  // target and group word
+  // extrapolated target, rounded to nearest
   always_comb begin
-    s4_rounded = (PHASE_W + 1)'(s4_phase) + (PHASE_W + 1)'(1 << (FRAC_W - 1));
+    s7_sum = SUM_W'(s7_phase) + SUM_W'(s7_lead >>> RATE_FRAC_W) + SUM_W'(1 << (FRAC_W - 1));
+    s7_rounded = s7_sum >>> FRAC_W;
     if (mode_settle) begin
-      s4_target = SHW_W'(s4_code) + SHW_W'($signed(s4_move));
+      s7_target = SHW_W'(s7_code);
+    end else if (s7_rounded > TARGET_MAX) begin
+      s7_target = SHW_W'(TARGET_MAX);
+    end else if (s7_rounded < TARGET_MIN) begin
+      s7_target = SHW_W'(TARGET_MIN);
     end else begin
-      s4_target = SHW_W'($signed(s4_rounded[FRAC_W+:TARGET_W]));
+      s7_target = SHW_W'(s7_rounded);
     end
 
     complete = collected;
-    complete[s4_meta.lane] = s4_target;
+    complete[s7_meta.lane] = s7_target;
   end
 
   always_ff @(posedge clk) begin
-    if (s4_valid) collected <= complete;
+    if (s7_valid) collected <= complete;
   end
 
-  assign push = s4_valid && s4_meta.last && s4_meta.write;
+  assign push = s7_valid && s7_meta.last && s7_meta.write;
 
   gly_trk_fifo #(
-    .WIDTH(ENTRY_W),
-    .DEPTH(FIFO_DEPTH)
+      .WIDTH(ENTRY_W),
+      .DEPTH(FIFO_DEPTH)
   ) u_queue (
-    .clk(clk),
-    .rst_n(rst_n),
-    .push(push),
-    .push_data({s4_meta.rank, s4_meta.group, complete}),
-    .pop(out_pop),
-    .valid(fifo_valid),
-    .data(fifo_data),
-    .count(fifo_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push),
+      .push_data({s7_meta.rank, s7_meta.group, complete}),
+      .pop(out_pop),
+      .valid(fifo_valid),
+      .data(fifo_data),
+      .count(fifo_count)
   );
 
   assign out_valid = fifo_valid;
   assign {out_rank, out_group, out_value} = fifo_data;
 
-  assign busy = issuing || s1_valid || s2_valid || s3_valid || s4_valid || (reserved != '0);
+  assign busy = issuing || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid || s6_valid ||
+      s7_valid || (reserved != '0);
 
   // space is tracked by the reservation count
   assign unused_count = ^fifo_count;
-  assign unused_bits = ^{s4_meta.bank, s4_meta.addr, s4_rounded[FRAC_W-1:0], s4_rounded[PHASE_W]};
+  assign unused_bits = ^{s7_meta.bank, s7_meta.addr, s7_sum[FRAC_W-1:0], s7_move, s3_move};
 
 endmodule

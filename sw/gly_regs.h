@@ -171,6 +171,12 @@
 #define GLY_TRK_RANGES_OSC_READ_CNT_SHIFT  21
 #define GLY_TRK_RANGES_OSC_READ_CNT_MASK   (0x3Fu << GLY_TRK_RANGES_OSC_READ_CNT_SHIFT)
 
+#define GLY_TRK_PRED                0x0088u
+#define GLY_TRK_PRED_LEAD_SHIFT      0
+#define GLY_TRK_PRED_LEAD_MASK       (0xFFFFu << GLY_TRK_PRED_LEAD_SHIFT)
+#define GLY_TRK_PRED_OSC_BOUND_SHIFT 16
+#define GLY_TRK_PRED_OSC_BOUND_MASK  (0xFFFFu << GLY_TRK_PRED_OSC_BOUND_SHIFT)
+
 /* per-rank results of the last run, step status in bits 4e+2..4e */
 #define GLY_STEP_STATUS(rank)       (0x00A0u + 4u * (rank))
 #define GLY_STEP_STATUS_SHIFT(e)    (4u * (e))

@@ -327,8 +327,8 @@ module gly_fv_progress
       if (step_open && !evt.step_end) assert (u_seq.in_step);
       if (u_seq.in_step && in_step_q) assert (step_open || settle_open);
       if (settle_open) assert (evt.cur_step == STEP_END);
-      if (u_seq.state != SETTLE_STATE) assert (u_seq.u_settle.state == 3'd0);
-      if (settle_open && u_seq.in_step) assert (u_seq.u_settle.state == 3'd2);
+      if (u_seq.state != SETTLE_STATE) assert (u_seq.u_settle.state == 2'd0);
+      if (settle_open && u_seq.in_step) assert (u_seq.u_settle.state == 2'd1);
       if (step_open && u_seq.in_step) assert (evt.cur_step != STEP_END);
       if (u_seq.in_step) assert ((evt.cur_step == STEP_END) == (u_seq.state == SETTLE_STATE));
       if (evt.stuck || cleanup_start) assert (u_seq.cleaning);

@@ -177,7 +177,7 @@
     foreach (read_only[i]) ver_refused(read_only[i], 32'hFFFF_FFFF, "read-only");
 
     // unmapped addresses, including ranks, lanes and groups the build does not have
-    unmapped = '{16'h0018, 16'h0088, 16'h0090, 16'h009C, 16'h00C0, 16'h00FC, 16'h0140, 16'h01FC,
+    unmapped = '{16'h0018, 16'h008C, 16'h0090, 16'h009C, 16'h00C0, 16'h00FC, 16'h0140, 16'h01FC,
                  16'h0A00, 16'h1000, 16'h1FFC, 16'h6000, 16'h7FFC, 16'hC000, 16'hFFFC,
                  REG_LANE_BASE + 16'(4 * LANES), REG_MRR_BASE + 16'(4 * GROUPS),
                  gly_ref_pkg::result_address(0, 0, LANES), gly_ref_pkg::result_address(0, 1, LANES),

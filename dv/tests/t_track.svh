@@ -7,6 +7,10 @@
   localparam int TRACK_OSC_WAIT = 200;
   localparam int TRACK_STOP_BOUND = 20_000;
 
+  // half a grant interval plus half a pass interval, and four UI of oscillator counts
+  localparam int TRACK_LEAD = 4500;
+  localparam int TRACK_OSC_BOUND = 1024;
+
   // the channel's oscillator moves 4 counts per fine step, so the gain is 1/4 in 8.8
   localparam int TRACK_GAIN = 64;
 
@@ -209,9 +213,10 @@
     end
   endfunction
 
-  task automatic track_params(int kp_shift = 8, int ki_shift = 13, int interval = 1024,
+  task automatic track_params(int kp_shift = 6, int ki_shift = 14, int interval = 1024,
                               int rounds = 16);
     ver_write(REG_TRK_CFG, {16'(interval), 8'h0, 4'(ki_shift), 4'(kp_shift)});
+    ver_write(REG_TRK_PRED, {16'(TRACK_OSC_BOUND), 16'(TRACK_LEAD)});
     ver_write(REG_TRK_OSC, {16'(TRACK_OSC_WAIT), 16'(TRACK_OSC_PERIOD)});
     ver_write(REG_TRK_GAIN, 32'(16'(TRACK_GAIN)));
     ver_write(REG_SETTLE_CFG, 32'(8'(rounds)));

@@ -146,6 +146,7 @@ module gly_regs_tb
     evt.ev_apply_done = 0;
     evt.mrr_value = '0;
     evt.trk_status = 0;
+    evt.ev_osc_reject = 0;
   endtask
 
   // reference model of the register map
@@ -196,7 +197,7 @@ module gly_regs_tb
         16'h0008: return A_CTRL;
         16'h0010: return A_W1C;
         16'h0014: return A_RW;
-        16'h0084: return A_CONFIG;
+        16'h0084, 16'h0088: return A_CONFIG;
         default: ;
       endcase
       if (a >= 16'h0020 && a <= 16'h006C) return A_CONFIG;
@@ -263,6 +264,7 @@ module gly_regs_tb
       16'h0058: return 32'h0000_FFFF;
       16'h005C: return 32'h0000_00FF;
       16'h0084: return 32'h07FF_07FF;
+      16'h0088: return 32'hFFFF_FFFF;
       default:  return 32'h0;
     endcase
   endfunction
@@ -274,6 +276,7 @@ module gly_regs_tb
       16'h0028: return 32'h000F_FFFF;
       16'h002C: return 4096;
       16'h0030: return 64;
+      16'h0088: return 4500;
       default:  return 0;
     endcase
   endfunction
@@ -479,6 +482,8 @@ module gly_regs_tb
     w = rw_value(16'h0084);
     ok &= cfg.trk_osc_start_idx == w[4:0] && cfg.trk_osc_start_cnt == w[10:5] &&
         cfg.trk_osc_read_idx == w[20:16] && cfg.trk_osc_read_cnt == w[26:21];
+    w = rw_value(16'h0088);
+    ok &= cfg.trk_lead == w[15:0] && cfg.trk_osc_bound == w[31:16];
     check(ok, "cfg parameter fields differ from the register model");
 
     for (int p = 0; p < 16; p++) begin

@@ -4,11 +4,11 @@ module gly_trk_tb
   import gly_pkg::*;
   import gly_trk_tb_pkg::*;
 #(
-  parameter int RANKS = 2,
-  parameter int GROUPS = 20,
-  parameter int GROUP_BITS = 4,
-  parameter int FINE_W = 6,
-  parameter int RAMP_CLOCKS = 400000
+    parameter int RANKS = 2,
+    parameter int GROUPS = 20,
+    parameter int GROUP_BITS = 4,
+    parameter int FINE_W = 6,
+    parameter int RAMP_CLOCKS = 400000
 );
 
   localparam int LANES = GROUPS * GROUP_BITS;
@@ -27,32 +27,32 @@ module gly_trk_tb
   always #1 clk = ~clk;
 
   gly_cfg_if #(
-    .RANKS(RANKS),
-    .GROUPS(GROUPS),
-    .GROUP_BITS(GROUP_BITS),
-    .FINE_W(FINE_W)
+      .RANKS(RANKS),
+      .GROUPS(GROUPS),
+      .GROUP_BITS(GROUP_BITS),
+      .FINE_W(FINE_W)
   ) cfg ();
 
   gly_evt_if #(
-    .RANKS (RANKS),
-    .GROUPS(GROUPS)
+      .RANKS (RANKS),
+      .GROUPS(GROUPS)
   ) evt ();
 
   gly_code_if #(
-    .RANKS(RANKS),
-    .GROUPS(GROUPS),
-    .GROUP_BITS(GROUP_BITS),
-    .FINE_W(FINE_W)
+      .RANKS(RANKS),
+      .GROUPS(GROUPS),
+      .GROUP_BITS(GROUP_BITS),
+      .FINE_W(FINE_W)
   ) code ();
 
   gly_shw_if #(
-    .GROUP_BITS(GROUP_BITS),
-    .FINE_W(FINE_W)
+      .GROUP_BITS(GROUP_BITS),
+      .FINE_W(FINE_W)
   ) shw ();
 
   gly_cres_if #(
-    .GROUPS(GROUPS),
-    .GROUP_BITS(GROUP_BITS)
+      .GROUPS(GROUPS),
+      .GROUP_BITS(GROUP_BITS)
   ) cres ();
 
   gly_job_if job ();
@@ -64,24 +64,24 @@ module gly_trk_tb
   logic [GROUPS-1:0][RANK_W-1:0] rd_rank;
 
   gly_trk #(
-    .RANKS(RANKS),
-    .GROUPS(GROUPS),
-    .GROUP_BITS(GROUP_BITS),
-    .FINE_W(FINE_W)
+      .RANKS(RANKS),
+      .GROUPS(GROUPS),
+      .GROUP_BITS(GROUP_BITS),
+      .FINE_W(FINE_W)
   ) dut (
-    .clk(clk),
-    .rst_n(rst_n),
-    .cfg(cfg.unit),
-    .ctl(ctl.trk),
-    .job(job.master),
-    .cres(cres.user),
-    .code(code.user),
-    .shw(shw.src),
-    .evt(evt.trk),
-    .rd_dq(rd_dq),
-    .rd_edge(rd_edge),
-    .rd_valid(rd_valid),
-    .rd_rank(rd_rank)
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg.unit),
+      .ctl(ctl.trk),
+      .job(job.master),
+      .cres(cres.user),
+      .code(code.user),
+      .shw(shw.src),
+      .evt(evt.trk),
+      .rd_dq(rd_dq),
+      .rd_edge(rd_edge),
+      .rd_valid(rd_valid),
+      .rd_rank(rd_rank)
   );
 
   // state
@@ -143,11 +143,15 @@ module gly_trk_tb
 
   // reference filter and settle state
   longint ref_phase[RANKS][LANES];
-  longint ref_integ[RANKS][LANES];
-  bit ref_up[LANES];
-  bit ref_down[LANES];
-  bit ref_finished[LANES];
+  longint ref_rate[RANKS][LANES];
+  int ref_last[RANKS][LANES];
+  bit ref_up[RANKS][LANES];
+  bit ref_down[RANKS][LANES];
+  bit ref_voted_up[RANKS][LANES];
+  bit ref_voted_down[RANKS][LANES];
+  longint last_any_take;
   bit ref_moved;
+  int pass_dt;
   int ref_rounds;
   longint last_pass_take;
   bit exact_passes;
@@ -165,6 +169,14 @@ module gly_trk_tb
   int baseline_count[RANKS][GROUPS];
   int baseline_code[RANKS][LANES];
   bit baseline_known[RANKS];
+  int osc_last[RANKS][GROUPS];
+  longint osc_rate_ref[RANKS][GROUPS];
+  bit osc_fresh[RANKS];
+  longint osc_end[RANKS];
+  int expected_rejects;
+  longint last_rd_write[RANKS][GROUPS];
+  longint oldest_target;
+  int rejects_seen;
   int read_counts[RANKS][GROUPS];
   int job_counts[GROUPS];
   int mrr_seen;
@@ -332,49 +344,66 @@ module gly_trk_tb
     expected.group = group;
     for (int b = 0; b < MAX_BITS; b++) expected.value[b] = 0;
     writes = 1'b0;
-    if (dut.u_pi.mode_settle && (group == 0)) begin
+    if (dut.u_pi.mode_settle && (rank == 0) && (group == 0)) begin
       ref_moved = 1'b0;
       ref_rounds++;
     end
+    if ((rank == 0) && (group == 0)) begin
+      pass_dt = (last_any_take < 0) ? 65535 : int'(cycle - last_any_take);
+      if (pass_dt > 65535) pass_dt = 65535;
+      last_any_take = cycle;
+    end
     for (int b = 0; b < GROUP_BITS; b++) begin
       int l;
+      pi_result_t result;
+      int move;
       l = group * GROUP_BITS + b;
       snap_diff[b] = tally_diff[rank][l];
       snap_total[b] = tally_total[rank][l];
+      move = 0;
+      if (dut.u_pi.mode_settle && rank_enabled(rank)) begin
+        int side;
+        bit settled;
+        settled = ref_up[rank][l] && ref_down[rank][l];
+        side = settle_move(snap_diff[b], snap_total[b], 1, 2);
+        move = settle_move(snap_diff[b], snap_total[b], active_rd[rank][l], CODE_MAX);
+        if (settled && ((move > 0) ? !ref_voted_up[rank][l] : !ref_voted_down[rank][l])) move = 0;
+        if ((move != 0) && !settled) ref_moved = 1'b1;
+        if (move > 0) ref_up[rank][l] = 1'b1;
+        if (move < 0) ref_down[rank][l] = 1'b1;
+        ref_voted_up[rank][l]   = side > 0;
+        ref_voted_down[rank][l] = side < 0;
+      end
+      result = pi_update(
+          ref_phase[rank][l],
+          ref_rate[rank][l],
+          ref_last[rank][l],
+          snap_diff[b],
+          snap_total[b],
+          active_rd[rank][l],
+          pass_dt,
+          int'(cfg.trk_kp_shift),
+          int'(cfg.trk_ki_shift),
+          int'(cfg.trk_lead),
+          dut.u_pi.mode_settle,
+          CODE_W
+      );
       if (dut.u_pi.mode_init) begin
         ref_phase[rank][l] = longint'(active_rd[rank][l]) * ONE;
-        ref_integ[rank][l] = 0;
-      end else if (dut.u_pi.mode_settle) begin
-        int move;
-        move =
-          settle_move(snap_diff[b], snap_total[b], active_rd[rank][l], CODE_MAX, ref_finished[l]);
-        if (move > 0) begin
-          ref_finished[l] = ref_down[l];
-          ref_up[l] = 1'b1;
-          ref_moved = 1'b1;
-        end else if (move < 0) begin
-          ref_finished[l] = ref_up[l];
-          ref_down[l] = 1'b1;
-          ref_moved = 1'b1;
-        end
-        expected.value[b] = active_rd[rank][l] + move;
-        writes = 1'b1;
+        ref_rate[rank][l]  = 0;
+        ref_last[rank][l]  = active_rd[rank][l];
       end else begin
-        pi_result_t result;
-        result = pi_update(
-          ref_phase[rank][l],
-          ref_integ[rank][l],
-          snap_diff[b],
-          active_rd[rank][l],
-          int'(cfg.trk_kp_shift),
-          int'(cfg.trk_ki_shift)
-        );
         ref_phase[rank][l] = result.phase;
-        ref_integ[rank][l] = result.integ;
-        expected.value[b] = result.target;
+        ref_rate[rank][l] = result.rate;
+        ref_last[rank][l] = active_rd[rank][l] + move;
+        expected.value[b] = dut.u_pi.mode_settle ? active_rd[rank][l] + move : result.target;
         writes = rank_enabled(rank);
       end
       if ((snap_diff[b] == VOTE_MAX) && (snap_total[b] == TOTAL_MAX)) saturated_takes++;
+    end
+    for (int b = 0; b < MAX_BITS; b++) begin
+      expected.low[b]  = expected.value[b];
+      expected.high[b] = expected.value[b];
     end
     if (writes) expect_rd.push_back(expected);
 
@@ -395,26 +424,113 @@ module gly_trk_tb
     end
   endfunction
 
-  // expected write codes once both count bytes of a rank have arrived
+  // Expected write codes once both count bytes of a rank have arrived. The
+  // testbench sees the end of a measurement and the start of its read range a
+  // few clocks from where the unit takes them, so the extrapolated code is
+  // checked against the range that those clocks allow.
   function automatic void reference_counts(int rank);
+    int dt;
+    int read_start;
+    int span_low;
+    int span_high;
+    bit fresh;
     for (int g = 0; g < GROUPS; g++) read_counts[rank][g] = job_counts[g];
+    dt = int'(cycle - osc_end[rank]);
+    if (dt > 65535) dt = 65535;
+    osc_end[rank] = cycle;
     if (baseline_run) begin
-      for (int g = 0; g < GROUPS; g++) baseline_count[rank][g] = job_counts[g];
+      for (int g = 0; g < GROUPS; g++) begin
+        baseline_count[rank][g] = job_counts[g];
+        osc_last[rank][g] = job_counts[g];
+        osc_rate_ref[rank][g] = 0;
+      end
       for (int l = 0; l < LANES; l++) baseline_code[rank][l] = active_wr[rank][l];
       baseline_known[rank] = 1'b1;
-    end else if (baseline_known[rank]) begin
-      for (int g = 0; g < GROUPS; g++) begin
-        group_write_t expected;
-        int corr;
-        corr = write_correction(job_counts[g], baseline_count[rank][g], gain_value, CODE_W);
-        expected.rank = rank;
-        expected.group = g;
-        for (int b = 0; b < MAX_BITS; b++) expected.value[b] = 0;
-        for (int b = 0; b < GROUP_BITS; b++) begin
-          expected.value[b] = baseline_code[rank][g*GROUP_BITS+b] + corr;
-        end
-        expect_wr.push_back(expected);
+      osc_fresh[rank] = 1'b1;
+      return;
+    end
+    if (!baseline_known[rank]) return;
+    read_start = 0;
+    for (int i = jobs.size() - 1; i >= 0; i--) begin
+      if ((jobs[i].tbl_start == OSC_READ_IDX) && (jobs[i].rank == rank)) begin
+        read_start = int'(jobs[i].cycle);
+        break;
       end
+    end
+    span_low = int'(cfg.trk_lead) + int'(cfg.trk_osc_wait) / 2 + int'(cycle) - read_start - 2;
+    span_high = span_low + 14;
+    fresh = osc_fresh[rank];
+    osc_fresh[rank] = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_write_t expected;
+      longint rates[2];
+      longint rate_low;
+      longint rate_high;
+      int distance;
+      distance = job_counts[g] - baseline_count[rank][g];
+      if (distance < 0) distance = -distance;
+      if ((cfg.trk_osc_bound != 0) && (distance > int'(cfg.trk_osc_bound))) begin
+        expected_rejects++;
+        continue;
+      end
+      rates[0] = osc_rate(
+          osc_rate_ref[rank][g],
+          job_counts[g],
+          osc_last[rank][g],
+          dt - 6,
+          int'(cfg.trk_ki_shift),
+          fresh
+      );
+      rates[1] = osc_rate(
+          osc_rate_ref[rank][g],
+          job_counts[g],
+          osc_last[rank][g],
+          dt + 6,
+          int'(cfg.trk_ki_shift),
+          fresh
+      );
+      rate_low = ((rates[0] < rates[1]) ? rates[0] : rates[1]) - (fresh ? 0 : 2);
+      rate_high = ((rates[0] < rates[1]) ? rates[1] : rates[0]) + (fresh ? 0 : 2);
+      osc_rate_ref[rank][g] = osc_rate(osc_rate_ref[rank][g], job_counts[g], osc_last[rank][g], dt,
+                                       int'(cfg.trk_ki_shift), fresh);
+      osc_last[rank][g] = job_counts[g];
+      expected.rank = rank;
+      expected.group = g;
+      for (int b = 0; b < MAX_BITS; b++) begin
+        expected.value[b] = 0;
+        expected.low[b]   = 0;
+        expected.high[b]  = 0;
+      end
+      for (int b = 0; b < GROUP_BITS; b++) begin
+        int low;
+        int high;
+        int base;
+        low  = 1 << 30;
+        high = -(1 << 30);
+        base = baseline_code[rank][g*GROUP_BITS+b];
+        foreach (rates[i]) begin
+          longint rate;
+          rate = (i == 0) ? rate_low : rate_high;
+          for (int span = span_low; span <= span_high; span += span_high - span_low) begin
+            int corr;
+            corr = osc_correction(job_counts[g], baseline_count[rank][g], rate, span, gain_value,
+                                  CODE_W);
+            if (corr < low) low = corr;
+            if (corr > high) high = corr;
+          end
+        end
+        expected.value[b] = base + osc_correction(
+            job_counts[g],
+            baseline_count[rank][g],
+            osc_rate_ref[rank][g],
+            span_low,
+            gain_value,
+            CODE_W
+        );
+        expected.low[b] = base + low;
+        expected.high[b] = base + high;
+      end
+      expect_wr.push_back(expected);
     end
   endfunction
 
@@ -444,22 +560,27 @@ module gly_trk_tb
     for (int b = 0; b < GROUP_BITS; b++) begin
       int got;
       got = int'($signed(shw.value[b]));
-      if (got != expected.value[b]) begin
+      if ((got < expected.low[b]) || (got > expected.high[b])) begin
         fail($sformatf(
-             "%s code rank %0d lane %0d: wrote %0d, expected %0d",
+             "%s code rank %0d lane %0d: wrote %0d, expected %0d to %0d",
              is_read ? "read" : "write",
              expected.rank,
              expected.group * GROUP_BITS + b,
              got,
-             expected.value[b]
+             expected.low[b],
+             expected.high[b]
              ));
       end
       if (got > CODE_MAX || got < 0) beyond_range_writes++;
       if (is_read) shadow_rd[expected.rank][expected.group*GROUP_BITS+b] = clamp_code(got);
       else shadow_wr[expected.rank][expected.group*GROUP_BITS+b] = clamp_code(got);
     end
-    if (is_read) checked_rd++;
-    else checked_wr++;
+    if (is_read) begin
+      checked_rd++;
+      last_rd_write[expected.rank][expected.group] = cycle;
+    end else begin
+      checked_wr++;
+    end
   endfunction
 
   // command model
@@ -560,6 +681,7 @@ module gly_trk_tb
         fail("request while the unit waits for a training window");
 
       if (job.stop) stop_seen = 1'b1;
+      if (evt.ev_osc_reject) rejects_seen++;
       if (ctl.settle_done) begin
         settle_done_seen = 1'b1;
         settle_ok_seen   = ctl.settle_ok;
@@ -589,14 +711,14 @@ module gly_trk_tb
       if (take_seen) begin
         for (int b = 0; b < GROUP_BITS; b++) begin
           if ((int'($signed(
-              dut.u_vote.take_diff[b]
-            )) != snap_diff[b]) || (int'(dut.u_vote.take_total[b]) != snap_total[b])) begin
+                  dut.u_vote.take_diff[b]
+              )) != snap_diff[b]) || (int'(dut.u_vote.take_total[b]) != snap_total[b])) begin
             fail($sformatf(
                  "votes rank %0d lane %0d: %0d of %0d, expected %0d of %0d",
                  take_rank_seen,
                  take_group_seen * GROUP_BITS + b,
                  $signed(
-                   dut.u_vote.take_diff[b]
+                     dut.u_vote.take_diff[b]
                  ),
                  dut.u_vote.take_total[b],
                  snap_diff[b],
@@ -697,6 +819,14 @@ module gly_trk_tb
       end
       if ((win_period > 0) && (cycle >= next_window)) begin
         for (int r = 0; r < RANKS; r++) begin
+          for (int g = 0; g < GROUPS; g++) begin
+            if (rank_enabled(
+                    r
+                ) && (last_rd_write[r][g] > 0) && (cycle - last_rd_write[r][g] > oldest_target))
+              oldest_target = cycle - last_rd_write[r][g];
+          end
+        end
+        for (int r = 0; r < RANKS; r++) begin
           for (int l = 0; l < LANES; l++) begin
             int step;
             step = shadow_rd[r][l] - active_rd[r][l];
@@ -785,7 +915,6 @@ module gly_trk_tb
     ctl.settle_abort = 1'b0;
     ctl.baseline = 1'b0;
     ctl.track = 1'b0;
-    ctl.settle_rank = '0;
     ctl.baseline_rank = '0;
     jitter = 0;
     traffic_pct = 0;
@@ -810,6 +939,7 @@ module gly_trk_tb
     beyond_range_writes = 0;
     saturated_takes = 0;
     last_pass_take = -1;
+    last_any_take = -1;
     exact_passes = 1'b1;
     pass_spacing_checked = 0;
     baseline_run = 1'b0;
@@ -818,8 +948,14 @@ module gly_trk_tb
     settle_done_seen = 1'b0;
     settle_done_count = 0;
     mrr_seen = 0;
+    expected_rejects = 0;
+    rejects_seen = 0;
+    oldest_target = 0;
     for (int r = 0; r < RANKS; r++) begin
       baseline_known[r] = 1'b0;
+      osc_fresh[r] = 1'b0;
+      osc_end[r] = 0;
+      for (int g = 0; g < GROUPS; g++) last_rd_write[r][g] = 0;
       for (int g = 0; g < GROUPS; g++) osc_base[r][g] = rng.range(1500, 2500);
       for (int l = 0; l < LANES; l++) begin
         centre[r][l] = real'(CENTRE + rng.range(-24, 24)) + real'(rng.range(1, 99)) / 100.0;
@@ -828,17 +964,21 @@ module gly_trk_tb
         active_wr[r][l] = CENTRE + rng.range(-20, 20);
         shadow_wr[r][l] = active_wr[r][l];
         ref_phase[r][l] = 0;
-        ref_integ[r][l] = 0;
+        ref_rate[r][l] = 0;
+        ref_last[r][l] = 0;
       end
     end
     for (int s = 0; s < RING; s++) clear_slot(s);
 
     // settings
     cfg.rank_en = '1;
+    cfg.start = 1'b0;
     cfg.n_reads = 6'd8;
     cfg.settle_rounds = 8'd16;
-    cfg.trk_kp_shift = 4'd8;
-    cfg.trk_ki_shift = 4'd13;
+    cfg.trk_kp_shift = 4'd6;
+    cfg.trk_ki_shift = 4'd14;
+    cfg.trk_lead = 16'd4500;
+    cfg.trk_osc_bound = 16'd0;
     cfg.trk_interval = 16'd0;
     cfg.trk_osc_period = 16'd0;
     cfg.trk_osc_wait = 16'd150;
@@ -909,27 +1049,30 @@ module gly_trk_tb
            ));
   endfunction
 
-  task automatic pulse_settle(int rank);
+  task automatic pulse_settle();
     settle_done_seen = 1'b0;
     ref_rounds = 0;
-    for (int l = 0; l < LANES; l++) begin
-      ref_up[l] = 1'b0;
-      ref_down[l] = 1'b0;
-      ref_finished[l] = 1'b0;
+    for (int r = 0; r < RANKS; r++) begin
+      osc_fresh[r] = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        ref_up[r][l] = 1'b0;
+        ref_down[r][l] = 1'b0;
+        ref_voted_up[r][l] = 1'b0;
+        ref_voted_down[r][l] = 1'b0;
+      end
     end
-    ctl.settle_rank  = RANK_W'(rank);
     ctl.settle_start = 1'b1;
     tick();
     ctl.settle_start = 1'b0;
   endtask
 
-  task automatic run_settle(int rank, int limit, output bit ok, output int rounds);
+  task automatic run_settle(int limit, output bit ok, output int rounds);
     int first_job;
     int waited;
     first_job = jobs.size();
     settle_mode = 1'b1;
     training_windows = 1'b1;
-    pulse_settle(rank);
+    pulse_settle();
     tick();
     if (!ctl.busy) fail("busy not raised after settle start");
     waited = 0;
@@ -942,37 +1085,63 @@ module gly_trk_tb
     ok = settle_ok_seen;
     rounds = ref_rounds;
     if (!settle_done_seen) begin
-      fail($sformatf("settle of rank %0d not done after %0d clocks", rank, limit));
+      fail($sformatf("settle not done after %0d clocks", limit));
       return;
     end
-    check_settle_jobs(first_job, rank);
+    check_settle_jobs(first_job);
   endtask
 
   int round_jobs_seen;
+  int settle_osc_runs;
 
-  function automatic void check_settle_jobs(int first, int rank);
+  // rounds of one vote pass per enabled rank, then two oscillator sets
+  function automatic void check_settle_jobs(int first);
     int index;
     int votes;
+    int ranks;
+    int measured;
     index = first;
-    if (baseline_known[rank]) begin
-      check_osc_jobs(first, rank);
-      index += 2;
-    end
     votes = 0;
-    for (int i = index; i < jobs.size(); i++) begin
-      if ((jobs[i].kind != int'(JOB_VOTE)) || (jobs[i].rank != rank) ||
-          (jobs[i].count != int'(cfg.n_reads))) begin
-        fail($sformatf(
-             "settle job %0d is kind %0d rank %0d count %0d",
-             i - index,
-             jobs[i].kind,
-             jobs[i].rank,
-             jobs[i].count
-             ));
-      end
-      votes++;
+    ranks = 0;
+    measured = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      if (rank_enabled(r)) ranks++;
     end
-    round_jobs_seen = votes;
+    while ((index < jobs.size()) && (jobs[index].kind == int'(JOB_VOTE))) begin
+      int expected_rank;
+      int n;
+      expected_rank = 0;
+      n = 0;
+      for (int r = 0; r < RANKS; r++) begin
+        if (rank_enabled(r)) begin
+          if (n == votes % ranks) expected_rank = r;
+          n++;
+        end
+      end
+      if ((jobs[index].rank != expected_rank) || (jobs[index].count != int'(cfg.n_reads)))
+        fail($sformatf(
+             "settle vote job %0d is rank %0d count %0d, expected rank %0d",
+             votes,
+             jobs[index].rank,
+             jobs[index].count,
+             expected_rank
+             ));
+      votes++;
+      index++;
+    end
+    round_jobs_seen = votes / ranks;
+    if (votes % ranks != 0) fail($sformatf("%0d vote jobs for %0d ranks", votes, ranks));
+    for (int set = 0; set < 2; set++) begin
+      for (int r = 0; r < RANKS; r++) begin
+        if (!(rank_enabled(r) && baseline_known[r])) continue;
+        check_osc_jobs(index, r);
+        index += 2;
+        measured++;
+      end
+    end
+    if (index != jobs.size())
+      fail($sformatf("%0d jobs after the settle oscillator sets", jobs.size() - index));
+    settle_osc_runs = measured;
   endfunction
 
   // tests
@@ -1020,13 +1189,16 @@ module gly_trk_tb
       for (int g = 0; g < GROUPS; g++) begin
         real moved;
         real drift;
-        moved = real'(write_correction(read_counts[r][g], baseline_count[r][g], 64, CODE_W));
+        moved = real'(osc_correction(read_counts[r][g], baseline_count[r][g], 0, 0, 64, CODE_W));
         drift = real'(read_counts[r][g] - baseline_count[r][g]) / 4.0;
         if ((moved < drift - 1.0) || (moved > drift + 1.0) || (moved <= 0.0))
-          fail(
-            $sformatf(
-            "rank %0d group %0d corrected %0.1f steps for %0.1f steps of drift", r, g, moved, drift
-            ));
+          fail($sformatf(
+               "rank %0d group %0d corrected %0.1f steps for %0.1f steps of drift",
+               r,
+               g,
+               moved,
+               drift
+               ));
       end
     end
     for (int r = 0; r < RANKS; r++) begin
@@ -1104,17 +1276,21 @@ module gly_trk_tb
       end
     end
     tick(10);
-    for (int r = 0; r < RANKS; r++) begin
-      run_settle(r, 200000, ok, rounds);
-      if (test_errors != 0) break;
-      if (ok != !ref_moved) fail($sformatf("settle ok %0d, reference %0d", ok, !ref_moved));
-      if (round_jobs_seen != rounds)
-        fail($sformatf("%0d vote jobs for %0d rounds", round_jobs_seen, rounds));
-      if (!ok && (rounds != rounds_limit)) fail("settle failed before its round limit");
-      if (ok && (rounds > rounds_limit)) fail("settle ran past its round limit");
-      if (evt.trk_status[2] != ok) fail("status settle result");
-      if (int'(evt.trk_status[15:8]) != rounds) fail("status rounds");
-      if (exact_finish && ok) begin
+    run_settle(400000, ok, rounds);
+    if (ok != !ref_moved) fail($sformatf("settle ok %0d, reference %0d", ok, !ref_moved));
+    if (round_jobs_seen != rounds)
+      fail($sformatf("%0d vote rounds for %0d decision passes", round_jobs_seen, rounds));
+    if (rounds < 2) fail("settle ended after a single round");
+    if (!ok && (rounds != ((rounds_limit < 2) ? 2 : rounds_limit)))
+      fail("settle failed before its round limit");
+    if (ok && (rounds > ((rounds_limit < 2) ? 2 : rounds_limit)))
+      fail("settle ran past its round limit");
+    if (settle_osc_runs != 2)
+      fail($sformatf("%0d oscillator runs in settle, expected 2", settle_osc_runs));
+    if (evt.trk_status[2] != ok) fail("status settle result");
+    if (int'(evt.trk_status[15:8]) != rounds) fail("status rounds");
+    if (exact_finish && ok) begin
+      for (int r = 0; r < RANKS; r++) begin
         for (int l = 0; l < LANES; l++) begin
           real error;
           error = real'(active_rd[r][l]) - true_centre(r, l);
@@ -1122,9 +1298,9 @@ module gly_trk_tb
             fail($sformatf("rank %0d lane %0d settled %0.2f steps from its centre", r, l, error));
         end
       end
-      $display("   rank %0d: %0d rounds, ok %0d", r, rounds, ok);
     end
-    if (settle_done_count != RANKS) fail("settle done count");
+    $display("   %0d rounds, ok %0d", rounds, ok);
+    if (settle_done_count != 1) fail("settle done count");
     end_test(name);
   endtask
 
@@ -1134,16 +1310,18 @@ module gly_trk_tb
     int waited;
     start_test("settle_abort");
     jitter = 0;
-    for (int l = 0; l < LANES; l++) begin
-      active_rd[0][l] = clamp_code(int'($floor(centre[0][l] + 0.5)) + rng.range(-3, 3));
-      shadow_rd[0][l] = active_rd[0][l];
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        active_rd[r][l] = clamp_code(int'($floor(centre[r][l] + 0.5)) + rng.range(-3, 3));
+        shadow_rd[r][l] = active_rd[r][l];
+      end
     end
 
     // abort while the vote job runs
     settle_mode = 1'b1;
     training_windows = 1'b1;
     cfg.n_reads = 6'd32;
-    pulse_settle(0);
+    pulse_settle();
     waited = 0;
     while (!(cmd_busy && (cmd_kind == int'(JOB_VOTE)) && (cmd_index > 4)) && (waited < 2000)) begin
       tick();
@@ -1169,7 +1347,7 @@ module gly_trk_tb
     // abort while waiting for a window
     cfg.n_reads  = 6'd8;
     hold_windows = 1'b1;
-    pulse_settle(0);
+    pulse_settle();
     waited = 0;
     tick(4);
     while ((ctl.busy || !dirty) && (waited < 4000)) begin
@@ -1193,7 +1371,7 @@ module gly_trk_tb
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) shadow_rd[r][l] = active_rd[r][l];
     end
-    run_settle(0, 200000, ok, rounds);
+    run_settle(400000, ok, rounds);
     if (!ok) fail("settle after an abort did not converge");
     end_test("settle_abort");
   endtask
@@ -1236,6 +1414,7 @@ module gly_trk_tb
     tick(5);
     drift_start = cycle;
     if (ramp) rd_rate = 1.0 / 4000.0;
+    if (check_error) shadow_ready_pct = 100;
     ctl.track = 1'b1;
     worst = 0.0;
     worst_lane = 0;
@@ -1261,6 +1440,12 @@ module gly_trk_tb
     expect_rd.delete();
     if (pass_spacing_checked < 2) fail("fewer than two tracking passes");
     if (check_error) begin
+      longint bound;
+      bound = longint'(cfg.trk_interval) + longint'(RANKS * LANES) + 16;
+      $display("   oldest read target at a window %0d clocks, bound %0d", oldest_target, bound);
+      if (oldest_target > bound)
+        fail($sformatf(
+             "a window applied a read target %0d clocks old, bound %0d", oldest_target, bound));
       $display("   worst read error %0.2f steps (rank %0d lane %0d)", worst, worst_lane / LANES,
                worst_lane % LANES);
       if (worst > 3.0) fail($sformatf("read error %0.2f steps exceeds 3", worst));
@@ -1347,6 +1532,48 @@ module gly_trk_tb
     end_test("track_stop");
   endtask
 
+  // a count far from the baseline is dropped and reported, the other groups go on
+  task automatic test_osc_reject();
+    int bad_group;
+    int period;
+    start_test("osc_reject");
+    for (int r = 0; r < RANKS; r++) pulse_baseline(r);
+    bad_group = rng.range(0, GROUPS - 1);
+    osc_base[0][bad_group] += 700;
+    cfg.trk_osc_bound = 16'd64;
+    period = 400 + 300 * RANKS;
+    drift_start = cycle;
+    wr_rate = 1.0 / 2000.0;
+    win_period = 500;
+    next_window = cycle + 250;
+    cfg.trk_osc_period = 16'(period);
+    ctl.track = 1'b1;
+    tick(period * 6);
+    ctl.track = 1'b0;
+    tick(2);
+    wait_busy_low(3000, "end of tracking");
+    tick(20);
+    expect_wr.delete();
+    if (expected_rejects == 0) fail("no count beyond the bound was read");
+    if (rejects_seen != expected_rejects)
+      fail($sformatf("%0d reject events for %0d rejected counts", rejects_seen, expected_rejects));
+    if (!evt.trk_status[3]) fail("status does not show the rejected count");
+    for (int b = 0; b < GROUP_BITS; b++) begin
+      int l;
+      l = bad_group * GROUP_BITS + b;
+      if (shadow_wr[0][l] != baseline_code[0][l])
+        fail($sformatf("rank 0 lane %0d of the rejected group moved to %0d", l, shadow_wr[0][l]));
+    end
+    if (checked_wr == 0) fail("no write code of the other groups was written");
+    cfg.start = 1'b1;
+    tick();
+    cfg.start = 1'b0;
+    tick(3);
+    if (evt.trk_status[3]) fail("rejected-count status survives a program start");
+    $display("   group %0d rejected %0d times", bad_group, expected_rejects);
+    end_test("osc_reject");
+  endtask
+
   initial begin
     int seed;
     int ramp_jitter;
@@ -1363,6 +1590,7 @@ module gly_trk_tb
     if (only == "" || only == "settle_noisy") test_settle("settle_noisy", 2, 3, 3, 2, 1'b0);
     if (only == "" || only == "settle_jitter") test_settle("settle_jitter", 3, 3, 16, 8, 1'b0);
     if (only == "" || only == "settle_abort") test_settle_abort();
+    if (only == "" || only == "osc_reject") test_osc_reject();
     if (only == "" || only == "vote_saturate") test_saturate();
     if (only == "" || only == "track_gains")
       test_track("track_gains", 30000, 3, 1'b0, 1'b1, 900, 1'b0);

@@ -3,8 +3,7 @@ package gly_trk_tb_pkg;
   localparam int MAX_BITS = 8;
   localparam longint ONE = 64'sd65536;
   localparam longint HALF = 64'sd32768;
-  localparam longint INTEG_LIMIT = 64'sd1048575;
-  localparam int LEAD = 2;
+  localparam longint RATE_LIMIT = 64'sd524287;
   localparam int MIN_VOTES = 16;
   localparam int VOTE_MAX = 8191;
   localparam int VOTE_MIN = -8192;
@@ -14,6 +13,8 @@ package gly_trk_tb_pkg;
     int rank;
     int group;
     int value[MAX_BITS];
+    int low[MAX_BITS];
+    int high[MAX_BITS];
   } group_write_t;
 
   typedef struct {
@@ -54,10 +55,11 @@ package gly_trk_tb_pkg;
     endfunction
   endclass
 
-  // read loop filter of one lane, written from the specification
+  // read loop estimate of one lane, written from the specification
   typedef struct {
     longint phase;
-    longint integ;
+    longint rate;
+    int last;
     int target;
   } pi_result_t;
 
@@ -70,37 +72,35 @@ package gly_trk_tb_pkg;
     return quotient;
   endfunction
 
-  function automatic pi_result_t pi_update(longint phase, longint integ, int votes, int active,
-                                           int kp, int ki);
+  function automatic longint limit(longint value, longint bound);
+    if (value > bound) return bound;
+    if (value < -bound) return -bound;
+    return value;
+  endfunction
+
+  function automatic pi_result_t pi_update(longint phase, longint rate, int last, int votes,
+                                           int total, int active, int dt, int kp, int ki, int lead,
+                                           bit settle, int code_w);
     pi_result_t result;
-    longint integ_next;
+    longint predicted;
+    longint measured;
+    longint innovation;
     longint sum;
-    longint high;
-    longint low;
-    integ_next = integ + floor_shift(longint'(votes) * ONE, ki);
-    if (integ_next > INTEG_LIMIT) integ_next = INTEG_LIMIT;
-    if (integ_next < -INTEG_LIMIT) integ_next = -INTEG_LIMIT;
-    sum = phase + floor_shift(longint'(votes) * ONE, kp) + integ_next;
-    high = longint'(active + LEAD) * ONE;
-    low = longint'(active - LEAD) * ONE;
-    result.integ = integ_next;
-    if (sum > high) begin
-      result.phase = high;
-      if (integ_next > integ) result.integ = integ;
-    end else if (sum < low) begin
-      result.phase = low;
-      if (integ_next < integ) result.integ = integ;
-    end else begin
-      result.phase = sum;
-    end
-    result.target = int'(floor_shift(result.phase + HALF, 16));
+    predicted = phase + floor_shift(rate * longint'(dt), 8);
+    measured = longint'(active) * ONE + floor_shift(longint'(votes) * ONE, kp);
+    innovation = ((total >= MIN_VOTES) && (settle || (active == last))) ? measured - predicted : 0;
+    result.phase = limit(predicted + floor_shift(innovation, 1), (64'sd1 << (code_w + 17)) - 1);
+    result.rate = limit(rate + floor_shift(innovation * 256, ki), RATE_LIMIT);
+    result.last = active;
+    sum = result.phase + floor_shift(result.rate * longint'(lead), 8) + HALF;
+    result.target = int'(floor_shift(sum, 16));
     return result;
   endfunction
 
   // settle decision of one lane: +1, -1 or 0
-  function automatic int settle_move(int diff, int total, int code, int code_max, bit finished);
+  function automatic int settle_move(int diff, int total, int code, int code_max);
     int size;
-    if (finished || total < MIN_VOTES) return 0;
+    if (total < MIN_VOTES) return 0;
     size = (diff < 0) ? -diff : diff;
     if (4 * size < total) return 0;
     if (diff > 0 && code < code_max) return 1;
@@ -108,17 +108,23 @@ package gly_trk_tb_pkg;
     return 0;
   endfunction
 
-  // write correction in fine steps
-  function automatic int write_correction(int count, int baseline, int gain, int code_w);
-    longint product;
+  // write loop rate of one group, 2^-20 count per clock
+  function automatic longint osc_rate(longint rate, int count, int last, int dt, int shift,
+                                      bit fresh);
+    longint innovation;
+    if (fresh) return 0;
+    innovation = longint'(count - last) * (64'sd1 << 20) - rate * longint'(dt);
+    return limit(rate + floor_shift(innovation, shift), RATE_LIMIT);
+  endfunction
+
+  // write correction in fine steps, extrapolated over span clocks and rounded to nearest
+  function automatic int osc_correction(int count, int baseline, longint rate, int span, int gain,
+                                        int code_w);
+    longint number;
     longint corr;
-    longint limit;
-    product = longint'(count - baseline) * longint'(gain);
-    corr = floor_shift(product, 8);
-    limit = (64'sd1 << code_w) - 1;
-    if (corr > limit) corr = limit;
-    if (corr < -limit) corr = -limit;
-    return int'(corr);
+    number = longint'(count - baseline) * 16 + floor_shift(rate * longint'(span), 16);
+    corr   = floor_shift(number * longint'(gain) + 2048, 12);
+    return int'(limit(corr, (64'sd1 << code_w) - 1));
   endfunction
 
 endpackage
