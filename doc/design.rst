@@ -114,8 +114,9 @@ follows.
 * Compare: a three-clock input history, then align, XOR with popcount, and
   accumulate, each in its own stage.
 * Update: the error class of every (rank, group) is kept in registers, the
-  pick is a masked priority encoder on those classes, and the selected
-  group's next values are computed in the cycle after the pick.
+  pick is a masked priority encoder on those classes behind a round-robin
+  pointer mask, and the selected group's next values are computed in the
+  cycle after the pick.
 * Command issue: the next command and the next PRBS15 burst are prepared one
   cycle ahead, so a command can be accepted every cycle.
 * Eye sweep: every lane has its own run tracker, and the per-group minimum and

@@ -282,9 +282,37 @@ Rules seen at the ports:
   block presented before the request stays presented through the window.
 * In training, the block presents no new command while it waits for a window,
   and all its reads have retired before it raises the request.
-* In tracking (``phyupd_type`` 1) each (rank, group) is applied at most once per
-  window and each code moves at most two fine steps toward its shadow value.
-  The group with the largest pending error is applied first.
+* Each (rank, group) is applied at most once per window. In tracking
+  (``phyupd_type`` 1) each code moves at most two fine steps toward its shadow
+  value.
+
+Groups are applied in order of their error class, the largest first. The
+class of a (rank, group) is set by the largest distance ``d`` between a shadow
+code and its active code over the group's codes:
+
+=====  ===========
+Class  ``d``
+=====  ===========
+0      0
+1      1
+2      2
+3      3 to 4
+4      5 to 8
+5      9 to 16
+6      17 to 32
+7      above 32
+=====  ===========
+
+Groups of equal class are taken in turn. Each (rank, group) has the slot
+number ``s = rank * GROUPS + group``. Of the groups in the largest class, the
+one with the lowest slot at or above a pointer is taken, or the lowest slot
+when none lies at or above it. Taking slot ``s`` moves the pointer to
+``s + 1``, also when an acknowledge drop stops its application. The pointer is
+0 after reset and is kept from one window to the next. When ``D`` groups stay
+pending in the largest class, each of them is therefore applied within
+``ceil(D / WIN_LEN)`` windows (a ``WIN_LEN`` of 0 counts as 1), counting the
+windows that are not cut short by an acknowledge drop or a withdrawal. Groups
+of a smaller class wait while a larger class is pending.
 
 Operation
 ---------

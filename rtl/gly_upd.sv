@@ -179,6 +179,8 @@ module gly_upd
   upd_type_e want_type;
   logic granted_cycle;
   logic [SLOTS-1:0] pick_slot;
+  logic [SLOTS-1:0] pick_after;
+  logic [SLOTS-1:0] first_q;
   logic pick_found;
   logic pick_fire;
   logic advance;
@@ -321,7 +323,9 @@ module gly_upd
   ) u_pick (
       .allow(~applied_q),
       .error_class(class_q),
+      .first(first_q),
       .pick(pick_slot),
+      .after(pick_after),
       .found(pick_found)
   );
 
@@ -416,13 +420,19 @@ module gly_upd
   end
 
   // pick stage
+  // The pointer moves past every pick and is kept across windows, so slots of
+  // one class take turns instead of the lowest index winning every window.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sel_valid_q <= 1'b0;
-      sel_slot_q  <= '0;
+      sel_slot_q <= '0;
+      first_q <= '1;
     end else begin
       sel_valid_q <= pick_fire;
-      if (pick_fire) sel_slot_q <= pick_slot;
+      if (pick_fire) begin
+        sel_slot_q <= pick_slot;
+        first_q <= pick_after;
+      end
     end
   end
 

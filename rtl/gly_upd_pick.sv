@@ -4,7 +4,9 @@ module gly_upd_pick #(
 ) (
     input  logic [SLOTS-1:0]              allow,
     input  logic [SLOTS-1:0][CLASS_W-1:0] error_class,
+    input  logic [SLOTS-1:0]              first,
     output logic [SLOTS-1:0]              pick,
+    output logic [SLOTS-1:0]              after,
     output logic                          found
 );
 
@@ -15,7 +17,11 @@ module gly_upd_pick #(
   logic [CLASSES:1] occupied;
   logic [CLASSES:0] above;
   logic [SLOTS-1:0] candidates;
+  logic [SLOTS-1:0] upper;
   logic [STAGES:0][SLOTS-1:0] prefix;
+  logic [STAGES:0][SLOTS-1:0] upper_prefix;
+  logic wrap;
+  logic [SLOTS-1:0] reach;
 
   // allowed slots at or above each class
   always_comb begin
@@ -38,14 +44,23 @@ module gly_upd_pick #(
     end
   end
 
-  // lowest index, log-depth prefix or
+  // round robin, the slots from the pointer up go first
+  assign upper = candidates & first;
+
+  // lowest index, log-depth prefix or on both halves
   assign prefix[0] = candidates;
+  assign upper_prefix[0] = upper;
 
   for (genvar j = 0; j < STAGES; j++) begin : g_prefix
     assign prefix[j+1] = prefix[j] | (prefix[j] << (1 << j));
+    assign upper_prefix[j+1] = upper_prefix[j] | (upper_prefix[j] << (1 << j));
   end
 
-  assign pick  = candidates & ~(prefix[STAGES] << 1);
+  assign wrap  = !upper_prefix[STAGES][SLOTS-1];
+  assign reach = wrap ? prefix[STAGES] : upper_prefix[STAGES];
+
+  assign pick  = (wrap ? candidates : upper) & ~(reach << 1);
+  assign after = reach << 1;
   assign found = occupied[1];
 
 endmodule

@@ -33,6 +33,7 @@ module gly_upd_bench
   localparam int DONE_WAIT = 8;
   localparam int CLAMP_WAIT = 4;
   localparam int DONE_TIMEOUT = 4000;
+  localparam int TRACK_REACH = 256;
 
   localparam int KIND_RD = 0;
   localparam int KIND_WR = 1;
@@ -229,11 +230,25 @@ module gly_upd_bench
   bit seen_dirty_any;
   bit seen_settled;
 
+  // round-robin pointer, lost after anything that can cancel a pick in flight
+  int rr_next;
+  bit rr_known;
+  int rr_hold;
+
+  // windows between applications of the slots under the rotation test
+  bit rot_on;
+  bit rot_slot[SLOTS];
+  int rot_last[SLOTS];
+  int rot_bound;
+  int rot_windows;
+
   // coverage of the checks
   int windows;
   int applications;
   int tracking_applications;
   int order_checks;
+  int rotations;
+  int bound_checks;
   int clamps;
   int ack_drops;
   int withdrawals;
@@ -301,6 +316,15 @@ module gly_upd_bench
     window_count = 0;
     window_limit = 1;
     for (int s = 0; s < SLOTS; s++) window_applied[s] = 0;
+    rr_next  = 0;
+    rr_known = 1;
+    rr_hold  = 0;
+    rot_on   = 0;
+  endfunction
+
+  function automatic void pointer_lost();
+    rr_known = 0;
+    rr_hold  = cycle + LAG;
   endfunction
 
   function automatic void shadow_set(int c, int value);
@@ -322,10 +346,12 @@ module gly_upd_bench
     return 0;
   endfunction
 
-  function automatic int best_slot();
+  // largest class first, ties in turn from the pointer
+  function automatic int best_slot(int from);
     int best = -1;
     int best_class = 0;
-    for (int s = 0; s < SLOTS; s++) begin
+    for (int k = 0; k < SLOTS; k++) begin
+      int s = (from + k) % SLOTS;
       if (!window_applied[s] && slot_class(s) > best_class) begin
         best_class = slot_class(s);
         best = s;
@@ -439,25 +465,27 @@ module gly_upd_bench
     if (changed_count == 1) begin
       applications++;
       if (tracking) tracking_applications++;
-      if (tracking && window_applied[changed_slot]) begin
-        fail($sformatf("group %0d applied twice in one tracking window", changed_slot));
+      if (window_applied[changed_slot]) begin
+        fail($sformatf("group %0d applied twice in one window", changed_slot));
       end
       if (last_accept < window_start - QUIET) begin
-        int expected = best_slot();
-        if (expected != changed_slot) begin
+        int expected = best_slot(rr_known ? rr_next : 0);
+        int expected_class = (expected >= 0) ? slot_class(expected) : 0;
+        int changed_class = slot_class(changed_slot);
+        bit in_order = rr_known ? (expected == changed_slot) : (changed_class == expected_class);
+        if (!in_order) begin
           fail($sformatf(
-               "applied group %0d (class %0d), expected %0d (class %0d)",
+               "applied group %0d (class %0d), expected %0d (class %0d), pointer %0d known %0b",
                changed_slot,
-               slot_class(
-                   changed_slot
-               ),
+               changed_class,
                expected,
-               expected >= 0 ? slot_class(
-                   expected
-               ) : 0
+               expected_class,
+               rr_next,
+               rr_known
                ));
         end else begin
           order_checks++;
+          if (rr_known && expected != best_slot(0)) rotations++;
         end
         for (int j = 0; j < PER_SLOT; j++) begin
           int c = slot_code[changed_slot][j];
@@ -474,6 +502,11 @@ module gly_upd_bench
           end
         end
       end
+      if (rr_known || cycle >= rr_hold) begin
+        rr_next  = (changed_slot + 1) % SLOTS;
+        rr_known = 1;
+      end
+      if (rot_on) rot_last[changed_slot] = windows;
       window_applied[changed_slot] = 1;
       window_count++;
       if (window_count > window_limit) fail("window longer than WIN_LEN");
@@ -492,6 +525,8 @@ module gly_upd_bench
     want_now = master_req || master_tracking || pending_now;
 
     // handshake
+    if (evt.ev_ack_drop) pointer_lost();
+
     if (prev_req && !prev_ack && granted) begin
       if (req) fail("request still high after the acknowledge dropped");
       if (!evt.ev_ack_drop) fail("no ack-drop event");
@@ -501,6 +536,7 @@ module gly_upd_bench
     end
 
     if (prev_req && !prev_want) begin
+      pointer_lost();
       if (req) fail("request not withdrawn");
       else if (!prev_ack) withdrawals++;
     end
@@ -519,6 +555,21 @@ module gly_upd_bench
       for (int s = 0; s < SLOTS; s++) window_applied[s] = 0;
       granted = 0;
       windows++;
+      if (last_accept >= cycle - QUIET) pointer_lost();
+
+      // every slot under test was applied in the last rot_bound windows
+      if (rot_on) begin
+        rot_windows++;
+        for (int s = 0; s < SLOTS; s++) begin
+          if (!rot_slot[s]) continue;
+          if (windows - 1 - rot_last[s] >= rot_bound) begin
+            fail($sformatf("group %0d not applied in %0d windows", s, windows - 1 - rot_last[s]));
+            rot_last[s] = windows - 1;
+          end else if (rot_windows > rot_bound) begin
+            bound_checks++;
+          end
+        end
+      end
     end
 
     if (prev_req && !req) begin
@@ -578,6 +629,7 @@ module gly_upd_bench
         model_write(s);
         last_accept = cycle;
         accepts++;
+        if (req || prev_req) pointer_lost();
       end
     end
 
@@ -597,8 +649,12 @@ module gly_upd_bench
   function automatic int near_value(int kind, int current);
     int limit = kind_limit(kind);
     int value;
+    // A tracking clamp leaves past the nearer end and only from near it, because
+    // tracking windows close two steps of the distance at a time.
     if (rnd(100) < clamp_percent) begin
-      return (rnd(2) != 0) ? -1 - rnd(100) : limit + 1 + rnd(100);
+      if (style != STYLE_TRACK) return (rnd(2) != 0) ? -1 - rnd(100) : limit + 1 + rnd(100);
+      if (current <= TRACK_REACH) return -1 - rnd(100);
+      if (limit - current <= TRACK_REACH) return limit + 1 + rnd(100);
     end
     if (style == STYLE_TRACK) begin
       value = current + (rnd(20) == 0 ? rnd(81) - 40 : rnd(9) - 4);
@@ -882,6 +938,49 @@ module gly_upd_bench
     end
   endtask
 
+  // Slots of one class in tracking windows, mostly shorter than their number.
+  // Their errors stay in the top class for the whole test.
+  task automatic test_rotation();
+    int count = 2 + rnd(SLOTS - 1);
+    int length = 1 + rnd(count);
+    int picked = 0;
+    train_until_clean(0);
+    for (int s = 0; s < SLOTS; s++) rot_slot[s] = 0;
+    while (picked < count) begin
+      int s = rnd(SLOTS);
+      if (!rot_slot[s]) begin
+        rot_slot[s] = 1;
+        picked++;
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!rot_slot[s]) continue;
+      write_group(0, KIND_RE, s / GROUPS, s % GROUPS, 200 + rnd(50));
+      sources_off();
+    end
+    win_len = 10'(length);
+    drop_permille = 0;
+    repeat (QUIET + 4) tick();
+
+    rot_bound   = (count + length - 1) / length;
+    rot_windows = 0;
+    for (int s = 0; s < SLOTS; s++) rot_last[s] = windows;
+    rot_on = 1;
+    master_tracking = 1;
+    for (int t = 0; rot_windows < 3 * rot_bound + 2; t++) begin
+      if (t == DONE_TIMEOUT * 100) begin
+        fail("rotation test made no progress");
+        break;
+      end
+      tick();
+    end
+    rot_on = 0;
+    master_tracking = 0;
+    tick();
+    win_len = 10'd64;
+    train_until_clean(0);
+  endtask
+
   // request withdrawn before and during grants
   task automatic test_withdraw();
     ctl_stall = 1;
@@ -998,6 +1097,8 @@ module gly_upd_bench
     applications = 0;
     tracking_applications = 0;
     order_checks = 0;
+    rotations = 0;
+    bound_checks = 0;
     clamps = 0;
     ack_drops = 0;
     withdrawals = 0;
@@ -1036,6 +1137,7 @@ module gly_upd_bench
     test_clamp();
     for (int n = 0; n < 6; n++) test_order(0);
     for (int n = 0; n < 6; n++) test_order(1);
+    for (int n = 0; n < 4; n++) test_rotation();
     test_withdraw();
     test_race();
     test_training(8);
@@ -1054,6 +1156,8 @@ module gly_upd_bench
     if (windows == 0 || applications == 0) fail("no application seen");
     if (tracking_applications == 0) fail("no tracking application seen");
     if (order_checks == 0) fail("no order check made");
+    if (rotations == 0) fail("no tie resolved by the rotation");
+    if (bound_checks == 0) fail("no window bound checked");
     if (clamps == 0) fail("no clamp seen");
     if (ack_drops == 0) fail("no early acknowledge drop seen");
     if (withdrawals == 0) fail("no withdrawal seen");
@@ -1062,6 +1166,7 @@ module gly_upd_bench
     $display(
         "%s: %0d cycles, %0d writes, %0d windows, %0d applications (%0d tracking), %0d order checks,",
         name, cycle, accepts, windows, applications, tracking_applications, order_checks);
+    $display("%s: %0d ties taken in turn, %0d window bound checks", name, rotations, bound_checks);
     $display("%s: %0d dones, %0d clamps, %0d ack drops, %0d withdrawals, %0d applies, %0d errors",
              name, dones, clamps, ack_drops, withdrawals, apply_dones, errors);
     finished = 1;

@@ -7,7 +7,7 @@ seed=${2:-1}
 
 cd "$root"
 mkdir -p "$(dirname "$out")"
-verilator --binary --timing -j "$(nproc)" --x-assign unique --x-initial unique \
+verilator --binary --timing -j "${JOBS:-2}" --x-assign unique --x-initial unique \
   --top-module gly_upd_tb -Mdir "$out" \
   rtl/gly_pkg.sv rtl/gly_cfg_if.sv rtl/gly_evt_if.sv rtl/gly_code_if.sv rtl/gly_shw_if.sv \
   rtl/gly_win_if.sv rtl/gly_upd_pick.sv rtl/gly_upd.sv \
