@@ -487,7 +487,13 @@ is a counted edge when all of the following hold:
 
 Votes that flip between the two stable runs do not stop the edge from
 counting, and its code is the first 1 after the stable 0 run. A falling CK
-edge never counts because no stable 0 run precedes it. Of the counted edges
+edge never counts because no stable 0 run precedes it, provided that ``S`` is
+at least the noise width ``w``. The feedback is unreliable at codes less than
+``w`` fine steps from a CK transition, so a falling edge has ``2w - 1`` noisy
+votes around it, and with ``S`` below ``w`` a stable 0 run and a stable 1 run
+can both fit among them. ``S`` must also leave ``S`` stable votes on either
+side of the rising edge inside the window, which holds up to
+``2^(FINE_W-1) - w``. Of the counted edges
 the one nearest ``c0`` wins, the lower code on a tie. The window holds the
 edge at ``T = 0`` and neither rising edge at ``T = +-2 UI``, so a group with a
 fly-by skew above 2 UI still levels to the right edge.
@@ -512,6 +518,15 @@ step. For a gate read accepted at clock ``t`` the block keeps, per group, a
 window of 32 DQS samples, where bit ``b`` is ``rd_dqs`` at core beat
 ``16t + B + b`` and ``B = LATENCY[rank] - GATE_CFG.PRE_BEATS`` (0 when the
 latency is not larger).
+
+A DRAM drives no preamble between seamless reads, so the block spaces the
+gate reads of a position. After a gate read is accepted at clock ``t``, the
+next gate read is presented at clock ``t + 1 + GATE_CFG.GAP`` at the
+earliest, and ``16 * GAP`` UI lie between the two bursts. ``GAP`` must make
+that space at least the read preamble plus the read postamble. The reset
+value gives 16 UI, which covers the longest DDR5 setting (a 4 tCK preamble
+and a 1.5 tCK postamble, 11 UI). With ``GAP`` 0 the reads are issued back to
+back and only the first of them is preceded by a preamble.
 
 =====  ====================  ======================================  ===============
 Phase  Positions             Receive-enable code of group g          Traffic
@@ -548,6 +563,8 @@ step. At code ``x`` the sample of a read is its window bit
 ``floor(x / 2^FINE_W) - B``, or 0 when that bit lies outside 0 to 31, and the
 group votes 1 when more than half of the ``READS`` samples are 1. The edge
 rules of the leveling step, with ``x0`` as the centre, give the edge ``E``.
+The minimum of ``LVL_CFG.STABLE`` holds here with ``w`` the noise width of the
+DQS samples, which is one more than their jitter in fine steps.
 
 ===============  ============================================  =============================
 Group            Receive-enable code at the end of the step    Report
@@ -842,9 +859,10 @@ Address      Name                   Type  Fields
 0x003C       ``TRAIN_ROW``          RW    [17:0] ROW, [28:24] BANK
 0x0040       ``TRAIN_COL``          RW    [10:0] COL
 0x0044       ``LVL_CFG``            RW    [5:0] FB_DELAY, [11:8] STROBES,
-                                          [15:12] STABLE
+                                          [15:12] STABLE (reset 4)
 0x0048       ``GATE_CFG``           RW    [3:0] READS, [9:4] PAT_LEN,
-                                          [15:12] PRE_BEATS, [23:16] FRACTION
+                                          [15:12] PRE_BEATS, [23:16] FRACTION,
+                                          [27:24] GAP (reset 1)
 0x004C       ``GATE_PATTERN``       RW    bit i: DQS expected at beat i of the
                                           window that starts at the preamble
 0x0050       ``TRK_CFG``            RW    [3:0] KP_SHIFT, [7:4] KI_SHIFT,

@@ -47,6 +47,7 @@ Plusarg             Default     Meaning
 ``+SEED=n``         1           seed of the channel, controller and APB timing
 ``+MAX_CYCLES=n``   5000000     watchdog in clocks
 ``+VERBOSE``        off         per-lane results in the smoke test
+``+SEAMLESS_DQS``   off         sets ``seamless_dqs`` of the channel
 ==================  ==========  ===============================================
 
 A run ends with exactly one line, ``TEST <name> PASSED`` or

@@ -56,6 +56,7 @@ interface gly_cfg_if #(
   logic [3:0] gate_pre_beats;
   logic [7:0] gate_fraction;
   logic [31:0] gate_pattern;
+  logic [3:0] gate_gap;
 
   // tracking and settle
   logic [3:0] trk_kp_shift;
@@ -77,7 +78,7 @@ interface gly_cfg_if #(
       output rdpat_seed0, rdpat_seed1, train_row, train_bank, train_col, latency,
       output prbs_seed, wr_invert, rd_lfsr_sel, rd_invert, prog, tbl,
       output lvl_fb_delay, lvl_strobes, lvl_stable,
-      output gate_reads, gate_pat_len, gate_pre_beats, gate_fraction, gate_pattern,
+      output gate_reads, gate_pat_len, gate_pre_beats, gate_fraction, gate_pattern, gate_gap,
       output trk_kp_shift, trk_ki_shift, trk_interval, trk_osc_period, trk_osc_wait, trk_wr_gain,
       output trk_osc_start_idx, trk_osc_start_cnt, trk_osc_read_idx, trk_osc_read_cnt,
       output settle_rounds
@@ -90,7 +91,7 @@ interface gly_cfg_if #(
       input rdpat_seed0, rdpat_seed1, train_row, train_bank, train_col, latency,
       input prbs_seed, wr_invert, rd_lfsr_sel, rd_invert, prog, tbl,
       input lvl_fb_delay, lvl_strobes, lvl_stable,
-      input gate_reads, gate_pat_len, gate_pre_beats, gate_fraction, gate_pattern,
+      input gate_reads, gate_pat_len, gate_pre_beats, gate_fraction, gate_pattern, gate_gap,
       input trk_kp_shift, trk_ki_shift, trk_interval, trk_osc_period, trk_osc_wait, trk_wr_gain,
       input trk_osc_start_idx, trk_osc_start_cnt, trk_osc_read_idx, trk_osc_read_cnt,
       input settle_rounds

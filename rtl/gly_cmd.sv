@@ -402,6 +402,8 @@ module gly_cmd
         gen_command.restart = gen_restart;
         gen_command.pass_last = gen_pairs ? gen_index[0] : gen_rd_end;
         gen_command.job_last = gen_rd_end && (gen_passes_left == '0);
+        // idle clocks after a gate read let the next one carry its own preamble
+        if (gen_read_kind == RK_GATE && !gen_rd_end) gen_command.wait_clks = WAIT_W'(cfg.gate_gap);
       end
       PHASE_PRE: begin
         gen_command.kind = CMD_PRE;

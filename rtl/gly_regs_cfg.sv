@@ -67,7 +67,7 @@ module gly_regs_cfg
       P_TRAIN_ROW: return 32'h1F03_FFFF;
       P_TRAIN_COL: return 32'h0000_07FF;
       P_LVL_CFG: return 32'h0000_FF3F;
-      P_GATE_CFG: return 32'h00FF_F3FF;
+      P_GATE_CFG: return 32'h0FFF_F3FF;
       P_GATE_PATTERN: return 32'hFFFF_FFFF;
       P_TRK_CFG: return 32'hFFFF_00FF;
       P_TRK_OSC: return 32'hFFFF_FFFF;
@@ -83,6 +83,8 @@ module gly_regs_cfg
       P_STEP_TIMEOUT: return 32'h000F_FFFF;
       P_CLEANUP_TIMEOUT: return 32'h0000_1000;
       P_WINDOW: return 32'h0000_0040;
+      P_LVL_CFG: return 32'h0000_4000;
+      P_GATE_CFG: return 32'h0100_0000;
       default: return 32'h0000_0000;
     endcase
   endfunction
@@ -196,6 +198,7 @@ module gly_regs_cfg
   assign cfg.gate_pat_len = param_q[P_GATE_CFG][9:4];
   assign cfg.gate_pre_beats = param_q[P_GATE_CFG][15:12];
   assign cfg.gate_fraction = param_q[P_GATE_CFG][23:16];
+  assign cfg.gate_gap = param_q[P_GATE_CFG][27:24];
   assign cfg.gate_pattern = param_q[P_GATE_PATTERN];
   assign cfg.trk_kp_shift = param_q[P_TRK_CFG][3:0];
   assign cfg.trk_ki_shift = param_q[P_TRK_CFG][7:4];

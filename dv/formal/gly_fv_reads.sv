@@ -21,6 +21,7 @@ module gly_fv_reads
     input logic       [      LAT_W-1:0]            lat_hi,
     input logic       [      RANKS-1:0][LAT_W-1:0] latency,
     input logic       [            3:0]            gate_pre_beats,
+    input logic       [            3:0]            gate_gap,
     input logic       [            7:0]            rdpat_seed0,
     input logic       [            7:0]            rdpat_seed1,
     input logic       [      ROW_W-1:0]            train_row,
@@ -101,6 +102,7 @@ module gly_fv_reads
   assign cfg.lat_hi = lat_hi;
   assign cfg.latency = latency;
   assign cfg.gate_pre_beats = gate_pre_beats;
+  assign cfg.gate_gap = gate_gap;
   assign cfg.rdpat_seed0 = rdpat_seed0;
   assign cfg.rdpat_seed1 = rdpat_seed1;
   assign cfg.train_row = train_row;

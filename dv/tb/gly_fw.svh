@@ -197,7 +197,8 @@
   endtask
 
   task automatic fw_lvl_gate_params(int strobes = 5, int stable = 3, int reads = 4,
-                                    int fraction = UNIT / 4, int pattern_length = -1);
+                                    int fraction = UNIT / 4, int pattern_length = -1,
+                                    int gap = 1);
     bit [31:0] word;
     if (pattern_length < 0) pattern_length = chan.pre_beats + 8;
     word = '0;
@@ -211,6 +212,7 @@
     word[9:4] = 6'(pattern_length);
     word[15:12] = 4'(chan.pre_beats);
     word[23:16] = 8'(fraction);
+    word[27:24] = 4'(gap);
     apb_write(REG_GATE_CFG, word);
     apb_write(REG_GATE_PATTERN, chan.gate_pattern(pattern_length));
   endtask

@@ -83,7 +83,8 @@
                             REG_LANE_BASE + 16'(4 * (LANES - 1)), REG_MRR_BASE};
       bit [31:0] value[] = '{ID_VALUE, build, 32'(((1 << RANKS) - 1) << 8), 32'h0, 32'h0, 32'h0,
                              32'h0, 32'h001F_0308, 32'h0, 32'h000F_FFFF, 32'h0000_1000,
-                             32'h0000_0040, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0,
+                             32'h0000_0040, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0000_4000, 32'h0100_0000,
+                             32'h0, 32'h0,
                              32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0,
                              32'h0, 32'h0000_7FFF, 32'h0000_7FFF, 32'h0};
       foreach (addr[i]) begin
@@ -128,7 +129,7 @@
                 REG_VREF_LIST + 16'h4, REG_VREF_LIST + 16'h8, REG_VREF_LIST + 16'hC, REG_LATENCY,
                 REG_TRK_RANGES, REG_LANE_BASE, REG_LANE_BASE + 16'(4 * (LANES - 1))};
     rw_mask = '{32'h0000_01FF, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'h03FF_03FF, 32'h0000_FFFF,
-                32'h1F03_FFFF, 32'h0000_07FF, 32'h0000_FF3F, 32'h00FF_F3FF, 32'hFFFF_FFFF,
+                32'h1F03_FFFF, 32'h0000_07FF, 32'h0000_FF3F, 32'h0FFF_F3FF, 32'hFFFF_FFFF,
                 32'hFFFF_00FF, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'h0000_00FF, 32'h7F7F_7F7F,
                 32'h7F7F_7F7F, 32'h7F7F_7F7F, 32'h7F7F_7F7F, 32'h0000_03FF, 32'h07FF_07FF,
                 32'h0007_7FFF, 32'h0007_7FFF};

@@ -122,7 +122,7 @@
   endtask
 
   task automatic level_params(int strobes = 5, int stable = 3, int reads = 4,
-                              int fraction = GATE_FRACTION, int pattern_length = -1);
+                              int fraction = GATE_FRACTION, int pattern_length = -1, int gap = 1);
     bit [31:0] word;
     if (pattern_length < 0) pattern_length = chan.pre_beats + 8;
     level_strobes_expected = strobes;
@@ -137,6 +137,7 @@
     word[9:4] = 6'(pattern_length);
     word[15:12] = 4'(chan.pre_beats);
     word[23:16] = 8'(fraction);
+    word[27:24] = 4'(gap);
     ver_write(REG_GATE_CFG, word);
     ver_write(REG_GATE_PATTERN, chan.gate_pattern(pattern_length));
   endtask

@@ -13,7 +13,8 @@ single_PARAMS := 1 8 4 4 3
 
 param = $(word $(2),$($(1)_PARAMS))
 
-VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 0
+JOBS ?= 2
+VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j $(JOBS)
 
 .PHONY: test $(CONFIGS)
 

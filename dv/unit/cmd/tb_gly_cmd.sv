@@ -339,6 +339,7 @@ module tb_gly_cmd;
           for (int i = 0; i < j.count; i++) begin
             if (j.kind == JOB_GATE) begin
               c = pattern_read(j.rank, !row, i, RK_GATE, PAT_RDLFSR, (gate < 0) ? 0 : gate);
+              if (i < j.count - 1) c.wait_own = int'(cfg.gate_gap);
             end else begin
               c = pattern_read(j.rank, !row, i, RK_VOTE, PAT_RDLFSR, latency);
             end
@@ -373,6 +374,7 @@ module tb_gly_cmd;
   port_t held_port;
   int present_cycle;
   int expect_cycle;
+  string expect_after;
   int floor_base;
   int floor_wait;
   int last_accept_cycle;
@@ -388,6 +390,7 @@ module tb_gly_cmd;
   int accepted_total;
   int full_cycles;
   int rate_checks;
+  int gap_checks;
   int prbs_bursts;
   int stops;
   int stop_precharges;
@@ -472,11 +475,13 @@ module tb_gly_cmd;
         outstanding.push_back(l);
       end
 
-      // the next command must follow in the next cycle when nothing holds it back
-      if (!stop_now && expected.size() != 0 && e.wait_own == 0 && expected[0].wait_before == 0 &&
+      // the next command must follow as soon as its own wait ends when nothing else holds it back
+      if (!stop_now && expected.size() != 0 && expected[0].wait_before == 0 &&
           !expected[0].pause_before &&
           (!expected[0].read || count_before + int'(e.read) + 1 <= LEDGER_DEPTH)) begin
-        expect_cycle = cycle + 1;
+        expect_cycle = cycle + 1 + e.wait_own;
+        expect_after = $sformatf("%s with wait %0d", show(p), e.wait_own);
+        if (e.read_kind == RK_GATE && e.wait_own != 0) gap_checks++;
       end
     end
 
@@ -593,7 +598,7 @@ module tb_gly_cmd;
       end
       if (expect_cycle == cycle) begin
         rate_checks++;
-        check(v, "next command not presented at full rate");
+        check(v, {"next command not presented at full rate after ", expect_after});
       end
 
       // job ports
@@ -618,6 +623,8 @@ module tb_gly_cmd;
         stop_mode  = 1'b1;
         stop_cycle = cycle;
         stops++;
+        // a stop seen while a WAIT runs keeps the next command back
+        if (expect_cycle > cycle) expect_cycle = -1;
       end
 
       if (acc) accept_command(p, count_before, stop_now);
@@ -697,6 +704,7 @@ module tb_gly_cmd;
     cfg.train_col = COL_W'($urandom);
     for (int r = 0; r < RANKS; r++) cfg.latency[r] = LAT_W'(pick_latency());
     cfg.gate_pre_beats = 4'($urandom);
+    cfg.gate_gap = ($urandom_range(0, 4) == 0) ? 4'($urandom) : 4'($urandom_range(0, 2));
     for (int l = 0; l < LANES; l++) begin
       cfg.prbs_seed[l] = 15'($urandom_range(1, 32767));
       cfg.wr_invert[l] = 1'($urandom_range(0, 1));
@@ -966,11 +974,13 @@ module tb_gly_cmd;
       starts_by_kind[JOB_VOTE]);
     $display("commands %0d, full-rate checks %0d, prbs bursts %0d, ledger-full cycles %0d",
              accepted_total, rate_checks, prbs_bursts, full_cycles);
+    $display("gate read gaps checked %0d", gap_checks);
     $display("stops %0d with %0d precharges, stuck %0d, collisions %0d, resets in a job %0d",
              stops, stop_precharges, stuck_runs, collisions, resets_in_job);
 
     for (int k = 0; k <= int'(JOB_VOTE); k++) check(starts_by_kind[k] != 0, "a job kind never ran");
     check(rate_checks != 0 && prbs_bursts != 0 && full_cycles != 0, "traffic coverage missing");
+    check(gap_checks != 0, "no gate read gap checked");
     check(stop_precharges != 0 && stuck_runs != 0 && collisions != 0 && resets_in_job != 0,
           "control coverage missing");
 

@@ -256,7 +256,7 @@ module gly_regs_tb
       16'h003C: return 32'h1F03_FFFF;
       16'h0040: return 32'h0000_07FF;
       16'h0044: return 32'h0000_FF3F;
-      16'h0048: return 32'h00FF_F3FF;
+      16'h0048: return 32'h0FFF_F3FF;
       16'h004C: return 32'hFFFF_FFFF;
       16'h0050: return 32'hFFFF_00FF;
       16'h0054: return 32'hFFFF_FFFF;
@@ -274,6 +274,8 @@ module gly_regs_tb
       16'h0028: return 32'h000F_FFFF;
       16'h002C: return 4096;
       16'h0030: return 64;
+      16'h0044: return 4 << 12;
+      16'h0048: return 1 << 24;
       default:  return 0;
     endcase
   endfunction
@@ -468,7 +470,7 @@ module gly_regs_tb
     ok &= cfg.lvl_fb_delay == w[5:0] && cfg.lvl_strobes == w[11:8] && cfg.lvl_stable == w[15:12];
     w = rw_value(16'h0048);
     ok &= cfg.gate_reads == w[3:0] && cfg.gate_pat_len == w[9:4] && cfg.gate_pre_beats == w[15:12] &&
-        cfg.gate_fraction == w[23:16];
+        cfg.gate_fraction == w[23:16] && cfg.gate_gap == w[27:24];
     ok &= cfg.gate_pattern == rw_value(16'h004C);
     w = rw_value(16'h0050);
     ok &= cfg.trk_kp_shift == w[3:0] && cfg.trk_ki_shift == w[7:4] && cfg.trk_interval == w[31:16];
