@@ -34,6 +34,7 @@ module gly_eye
     ST_EVALUATE,
     ST_DECIDE,
     ST_CLOSE,
+    ST_JOIN,
     ST_GROUP,
     ST_CHOOSE,
     ST_TAKE,
@@ -52,6 +53,7 @@ module gly_eye
   logic [VPT_W:0] point_count;
   logic [VPT_W-1:0] point;
   logic [VPT_W-1:0] distance;
+  logic [VPT_W-1:0] walk_index;
   logic [VREF_W-1:0] point_vref;
   logic [CODE_W-1:0] sweep_code;
   logic sweep_last;
@@ -71,6 +73,7 @@ module gly_eye
   logic [LANES-1:0][WIDTH_W-1:0] width;
   logic [GROUPS-1:0][GROUP_BITS-1:0][31:0] result;
   logic [GROUPS-1:0] take;
+  logic [GROUPS-1:0] group_open;
   logic [GROUPS-1:0] group_live;
   logic [GROUPS-1:0][VREF_W-1:0] chosen_vref;
   logic map_busy;
@@ -80,6 +83,7 @@ module gly_eye
   logic count_clear;
   logic evaluate;
   logic close;
+  logic join_stage;
   logic walk_update;
   logic side_switch;
   logic point_start;
@@ -117,6 +121,7 @@ module gly_eye
   assign pass_valid = (state == ST_TRAFFIC) && cres.pass_valid && (cres.pass_rank == rank);
   assign evaluate = state == ST_EVALUATE;
   assign close = state == ST_CLOSE;
+  assign join_stage = state == ST_JOIN;
   assign walk_update = state == ST_GROUP;
   assign point_start = (state == ST_TAKE) && !finishing;
   assign side_switch = point == '0;
@@ -164,6 +169,7 @@ module gly_eye
       point_count <= '0;
       point <= '0;
       distance <= '0;
+      walk_index <= '0;
       point_vref <= '0;
       sweep_code <= '0;
       sweep_last <= 1'b0;
@@ -202,6 +208,7 @@ module gly_eye
               point_count <= cfg.vref_count;
               point <= cfg.vref_nominal;
               distance <= '0;
+              walk_index <= '0;
               point_vref <= cfg.vref_list[cfg.vref_nominal];
               sweep_code <= '0;
               vref_pending <= step.kind != STEP_WRITE_EYE;
@@ -260,16 +267,18 @@ module gly_eye
           end
 
           ST_CLOSE: begin
+            state <= ST_JOIN;
+          end
+
+          ST_JOIN: begin
             state <= ST_GROUP;
           end
 
           // lane liveness is settled from here on
           ST_GROUP: begin
             state <= ST_CHOOSE;
-            if (nominal) begin
-              any_failed <= !(&live);
-            end
-            if (write_eye || (nominal && !(|live))) begin
+            any_failed <= !(&live);
+            if (write_eye) begin
               finishing <= 1'b1;
             end else if ((point <= nominal_point) && (point != '0)) begin
               next_point <= point - 1'b1;
@@ -294,6 +303,7 @@ module gly_eye
               point_vref <= cfg.vref_list[next_point];
               distance <= (next_point > nominal_point) ? next_point - nominal_point :
                   nominal_point - next_point;
+              walk_index <= walk_index + 1'b1;
               vref_pending <= 1'b1;
             end
           end
@@ -361,6 +371,8 @@ module gly_eye
         .majority(majority),
         .evaluate(evaluate),
         .close(close),
+        .join_stage(join_stage),
+        .group_open(group_open[l/GROUP_BITS]),
         .walk_update(walk_update),
         .side_switch(side_switch),
         .take(take[l/GROUP_BITS]),
@@ -383,15 +395,22 @@ module gly_eye
       .clk(clk),
       .rst_n(rst_n),
       .step_start(step_start),
+      .cancel(abort_now),
       .map_enable(!write_eye),
       .nominal(nominal),
+      .last_point(finishing),
+      .nominal_point(nominal_point),
+      .point_count(point_count),
       .point(point),
+      .walk_index(walk_index),
       .distance(distance),
       .point_vref(point_vref),
       .width(width),
       .live(live),
+      .join_stage(join_stage),
       .group_stage(walk_update),
       .choose_stage(state == ST_CHOOSE),
+      .group_open(group_open),
       .take(take),
       .group_live(group_live),
       .chosen_vref(chosen_vref),
@@ -529,7 +548,7 @@ module gly_eye
 
   // interface outputs
   assign step.busy = busy_hold || pass_valid || (state inside {ST_EVALUATE, ST_DECIDE, ST_CLOSE,
-                                                               ST_GROUP, ST_CHOOSE, ST_TAKE});
+                                                               ST_JOIN, ST_GROUP, ST_CHOOSE, ST_TAKE});
   assign step.pos_job = write_eye ? JOB_WRITE_READ : JOB_READ;
 
 endmodule

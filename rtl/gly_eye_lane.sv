@@ -23,6 +23,8 @@ module gly_eye_lane
 
     // point close
     input logic close,
+    input logic join_stage,
+    input logic group_open,
     input logic walk_update,
     input logic side_switch,
     input logic take,
@@ -40,10 +42,13 @@ module gly_eye_lane
 );
 
   localparam logic [CODE_W-1:0] CODE_MAX = '1;
+  localparam int STRIDE_W = CODE_W - COARSE_W - 2;
+  localparam logic [CODE_W-1:0] SCAN_FIRST = CODE_W'(1) << (STRIDE_W - 1);
 
   typedef enum logic [1:0] {
     WALK_DOWN,
     WALK_UP,
+    WALK_SCAN,
     WALK_DONE
   } walk_e;
 
@@ -56,6 +61,8 @@ module gly_eye_lane
   logic [CODE_W-1:0] right;
   logic [CODE_W-1:0] nominal_centre;
   logic [CODE_W-1:0] walk_start;
+  logic nominal_open;
+  logic anchored;
   logic [CODE_W-1:0] chosen_left;
   logic [CODE_W-1:0] chosen_right;
   logic [CODE_W-1:0] snapshot_code;
@@ -65,6 +72,7 @@ module gly_eye_lane
   logic [CODE_W-1:0] chosen_centre;
   logic [WIDTH_W-1:0] run_width;
   logic [CODE_W-1:0] run_left;
+  logic scan_last;
 
   function automatic logic [CODE_W-1:0] midpoint(input logic [CODE_W-1:0] low,
                                                  input logic [CODE_W-1:0] high);
@@ -79,6 +87,9 @@ module gly_eye_lane
   assign run_left = in_run ? code : sweep_code;
   assign run_width = in_run ? {1'b0, sweep_code - code} + 1'b1 : WIDTH_W'(1);
 
+  // scan codes sit mid-stride, a quarter UI apart
+  assign scan_last = &code[CODE_W-1:STRIDE_W];
+
   // majority count
   always_ff @(posedge clk) begin
     if (!rst_n || step_start || count_clear) begin
@@ -88,17 +99,18 @@ module gly_eye_lane
     end
   end
 
-  // sweep and walk
+  // sweep, scan and walk
   always_ff @(posedge clk) begin
     if (!rst_n || step_start) begin
-      walk   <= WALK_DONE;
+      walk <= WALK_DONE;
       in_run <= 1'b0;
       closed <= 1'b0;
-      live   <= 1'b0;
-      width  <= '0;
-      code   <= '0;
-      left   <= '0;
-      right  <= '0;
+      live <= 1'b0;
+      width <= '0;
+      code <= '0;
+      left <= '0;
+      right <= '0;
+      walk_start <= '0;
     end else if (evaluate && nominal) begin
       in_run <= verdict;
       if (verdict) begin
@@ -111,6 +123,18 @@ module gly_eye_lane
       end
     end else if (evaluate) begin
       case (walk)
+        WALK_SCAN: begin
+          if (verdict) begin
+            walk_start <= code;
+            code <= code - 1'b1;
+            walk <= WALK_DOWN;
+          end else if (scan_last) begin
+            closed <= 1'b1;
+            walk   <= WALK_DONE;
+          end else begin
+            code[CODE_W-1:STRIDE_W] <= code[CODE_W-1:STRIDE_W] + 1'b1;
+          end
+        end
         WALK_DOWN: begin
           if (!verdict && code == walk_start) begin
             closed <= 1'b1;
@@ -146,26 +170,40 @@ module gly_eye_lane
       end else begin
         width <= closed ? '0 : {1'b0, right - left} + 1'b1;
       end
-    end else if (point_start) begin
-      closed <= 1'b0;
-      walk   <= live ? WALK_DOWN : WALK_DONE;
-      code   <= live ? walk_start : snapshot_code;
-    end
-  end
-
-  // start codes for the next point
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      nominal_centre <= '0;
-      walk_start <= '0;
+    end else if (join_stage) begin
+      if (!nominal && width != '0 && group_open) begin
+        live <= 1'b1;
+      end
     end else if (walk_update) begin
       if (nominal) begin
-        nominal_centre <= centre;
         walk_start <= centre;
       end else if (side_switch) begin
         walk_start <= nominal_centre;
-      end else if (!closed) begin
+      end else if (live && !closed) begin
         walk_start <= centre;
+      end
+    end else if (point_start) begin
+      closed <= 1'b0;
+      walk   <= anchored ? WALK_DOWN : WALK_SCAN;
+      code   <= anchored ? walk_start : SCAN_FIRST;
+    end
+  end
+
+  // start codes for the next point, a lane without one scans
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nominal_centre <= '0;
+      nominal_open <= 1'b0;
+      anchored <= 1'b0;
+    end else if (walk_update) begin
+      if (nominal) begin
+        nominal_centre <= centre;
+        nominal_open <= live;
+        anchored <= live;
+      end else if (side_switch) begin
+        anchored <= nominal_open;
+      end else if (live && !closed) begin
+        anchored <= 1'b1;
       end
     end
   end

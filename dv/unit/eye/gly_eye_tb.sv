@@ -39,6 +39,8 @@ module gly_eye_tb
     T_RESET,
     T_AFTER_RESET,
     T_SIXTEEN,
+    T_LATE,
+    T_LATE_RANDOM,
     T_WRITE_DEFAULT
   } test_e;
 
@@ -449,7 +451,6 @@ module gly_eye_tb
     apply_window();
     for (int l = 0; l < LANES; l++) begin
       int expected;
-      if (point != nominal_point && !reference.live[l]) continue;
       expected = reference.code_at(visit, position, l);
       if (active_code[step_rank][kind_index(step_write)][l] != expected) begin
         error($sformatf(
@@ -651,11 +652,12 @@ module gly_eye_tb
                 ));
         end
         for (int q = 0; q < VREF_POINTS; q++) begin
-          bit seen;
-          seen = q < channel.points && reference.visited[q];
-          if (map_seen[g][q] != (seen ? 1 : 0)) begin
-            error($sformatf("map of group %0d point %0d written %0d times", g, q, map_seen[g][q]));
-          end else if (seen) begin
+          int writes;
+          writes = (q < channel.points) ? reference.map_writes(g, q) : 0;
+          if (map_seen[g][q] != writes) begin
+            error($sformatf("map of group %0d point %0d written %0d times, expected %0d", g, q,
+                            map_seen[g][q], writes));
+          end else if (writes != 0) begin
             logic [15:0] expected_word;
             int narrowest;
             narrowest = reference.narrow[g][q] > MAP_MAX ? MAP_MAX : reference.narrow[g][q];
@@ -690,6 +692,7 @@ module gly_eye_tb
       snapshot_code[l] = active_code[rank][kind][l];
       result_seen[l]   = 0;
     end
+    if (test_name == "read_late_lanes") check_late_stimulus();
     for (int g = 0; g < GROUPS; g++) begin
       snapshot_vref[g] = active_vref[rank][g];
       fail_seen[g] = 0;
@@ -765,6 +768,83 @@ module gly_eye_tb
           channel.set_centred(l, q, centre + drift * (q - nominal) + rng.range(-1, 1), width);
         end
       end
+    end
+  endfunction
+
+  function automatic void close_eye(int lane, int point);
+    channel.set_eye(lane, point, 1, 0);
+  endfunction
+
+  // lanes closed at the nominal point that open at later points, hand-placed
+  function automatic void late_channel();
+    int points;
+    int nominal;
+    int late;
+    points = 8;
+    nominal = 6;
+    random_channel(points, nominal, 0);
+    for (int g = 0; g < 4; g++) begin
+      for (int b = 0; b < GROUP_BITS; b++) begin
+        for (int q = 0; q < points; q++) begin
+          channel.set_centred(g * GROUP_BITS + b, q, CENTRE + 5 * b - 3 * g, UI / 2 + q);
+        end
+      end
+    end
+
+    // open 0.4 UI at points 2 to 5 only
+    late = 1;
+    for (int q = 0; q < points; q++) close_eye(late, q);
+    for (int q = 2; q <= 5; q++) channel.set_centred(late, q, CENTRE + UI / 3 + q, 2 * UI / 5);
+
+    // dead lane, and a lane open only on the far side of the nominal point
+    for (int q = 0; q < points; q++) close_eye(GROUP_BITS, q);
+    late = GROUP_BITS + 2;
+    for (int q = 0; q < points; q++) close_eye(late, q);
+    channel.set_centred(late, 7, CENTRE - UI, 2 * UI / 5);
+
+    // a group closed at the nominal point, and a lane that never shares a point with it
+    for (int b = 0; b < GROUP_BITS; b++) begin
+      for (int q = 0; q < points; q++) close_eye(2 * GROUP_BITS + b, q);
+      if (b < GROUP_BITS - 1) begin
+        channel.set_centred(2 * GROUP_BITS + b, 3, CENTRE + UI / 2, UI / 2);
+        channel.set_centred(2 * GROUP_BITS + b, 4, CENTRE + UI / 2 + 2, UI / 2);
+      end else begin
+        channel.set_centred(2 * GROUP_BITS + b, 0, CENTRE, UI / 2);
+      end
+    end
+
+    // a lane that must scan again across the nominal point, and one at the range end
+    late = 3 * GROUP_BITS;
+    for (int q = 0; q < points; q++) close_eye(late, q);
+    channel.set_centred(late, 5, CENTRE - UI / 2, 2 * UI / 5);
+    channel.set_centred(late, 4, CENTRE - UI / 2 + 3, 2 * UI / 5);
+    channel.set_centred(late, 7, CENTRE + UI, 2 * UI / 5);
+    late = 3 * GROUP_BITS + 1;
+    for (int q = 0; q < points; q++) close_eye(late, q);
+    channel.set_eye(late, 5, CODE_MAX - 2 * UI / 5, CODE_MAX + 10);
+    channel.set_eye(late, 4, CODE_MAX - UI / 2, CODE_MAX + 10);
+  endfunction
+
+  // outcome that the hand-placed eyes call for, against the reference model
+  function automatic void expect_live(int lane, bit live);
+    if (reference.live[lane] != live) begin
+      error($sformatf("stimulus: lane %0d live %0d in the reference, placed for %0d", lane,
+                      reference.live[lane], live));
+    end
+  endfunction
+
+  function automatic void check_late_stimulus();
+    for (int b = 0; b < GROUP_BITS; b++) begin
+      expect_live(b, 1);
+      expect_live(GROUP_BITS + b, b != 0);
+      expect_live(2 * GROUP_BITS + b, b != GROUP_BITS - 1);
+      expect_live(3 * GROUP_BITS + b, 1);
+    end
+    if (reference.chosen[0] < 2 || reference.chosen[0] > 5) error("stimulus: group 0 choice");
+    if (reference.chosen[1] != 7) error("stimulus: group 1 choice");
+    if (reference.chosen[2] < 3 || reference.chosen[2] > 4) error("stimulus: group 2 choice");
+    if (reference.last_join[3] == 0 || reference.map_writes(3, 6) != 2) begin
+      error("stimulus: group 3 map not rewritten");
     end
   endfunction
 
@@ -978,6 +1058,24 @@ module gly_eye_tb
         plan_rank = 1;
       end
 
+      T_LATE: begin
+        begin_test("read_late_lanes");
+        spread_vref_list(20, 9);
+        configure(8, 6, 3, 0);
+        late_channel();
+        plan_rank = RANKS - 1;
+      end
+
+      T_LATE_RANDOM: begin
+        begin_test($sformatf("read_late_random_%0d", round));
+        noise = 1;
+        backpressure = round % 2 == 1;
+        spread_vref_list(24 + round, 8);
+        configure(6, 2 + round % 2, 3, 2);
+        random_channel(6, nominal_point, 5);
+        for (int l = 0; l < LANES; l++) if (rng.chance(20)) close_eye(l, nominal_point);
+      end
+
       default: begin
         begin_test("write_default");
         configure(1, 0, 3, 0);
@@ -1062,14 +1160,20 @@ module gly_eye_tb
       add(T_ABORT_LATE, 0);
       add(T_RESET, 0);
       add(T_AFTER_RESET, 0);
+      add(T_LATE, 0);
+      for (int round = 0; round < 4; round++) add(T_LATE_RANDOM, round);
     end else if (suite == "wide") begin
       add(T_READ_NOISE, 0);
       add(T_CORNER, 0);
       add(T_FULL_RANGE, 0);
       add(T_WRITE_RANDOM, 0);
       for (int round = 0; round < 4; round++) add(T_ABORT, round);
+      add(T_LATE, 0);
+      add(T_LATE_RANDOM, 1);
     end else begin
       add(T_SIXTEEN, 0);
+      add(T_LATE, 0);
+      add(T_LATE_RANDOM, 0);
       add(T_WRITE_DEFAULT, 0);
       add(T_ABORT, 1);
       add(T_ABORT, 2);

@@ -79,6 +79,8 @@ package gly_eye_tb_pkg;
     int groups;
     int group_bits;
     int code_max;
+    int stride;
+    int scan_steps;
     int count;
     int nominal;
     bit write_eye;
@@ -86,27 +88,31 @@ package gly_eye_tb_pkg;
 
     int order[$];
     int positions[$];
-    int start[][];
-    int down_len[][];
-    int up_len[][];
+    int path[][][$];
+    int rest[][];
 
     bit live[];
     bit visited[];
+    int visit_of[];
     int left[][];
     int right[][];
     int width[][];
     int narrow[][];
     int live_count[][];
+    int last_join[];
     int chosen[];
     bit group_dead[];
     bit any_failed;
 
+    // the code range spans four UI and a scan steps a quarter UI
     function new(gly_eye_channel eyes, int group_count, int bits, int top_code);
       channel = eyes;
       groups = group_count;
       group_bits = bits;
       lanes = group_count * bits;
       code_max = top_code;
+      scan_steps = 16;
+      stride = (top_code + 1) / scan_steps;
     endfunction
 
     function int centre_of(int low_edge, int high_edge);
@@ -117,45 +123,57 @@ package gly_eye_tb_pkg;
       return centre_of(left[lane][point], right[lane][point]);
     endfunction
 
-    // codes tested by one lane at one visited point: down from the start, then up past it
     function int code_at(int visit, int position, int lane);
-      int s;
-      s = start[visit][lane];
       if (order[visit] == nominal) return position;
-      if (position < down_len[visit][lane]) return s - position;
-      if (position < down_len[visit][lane] + up_len[visit][lane]) begin
-        return s + 1 + position - down_len[visit][lane];
-      end
-      return s;
+      if (position < path[visit][lane].size()) return path[visit][lane][position];
+      return rest[visit][lane];
     endfunction
 
-    function void search(int visit, int point, int lane, int s);
+    // edges of the passing run that holds a code already tested and passing
+    function void walk_out(int visit, int point, int lane, int s);
       int x;
       int y;
-      start[visit][lane] = s;
-      if (!channel.opens(lane, point, s)) begin
-        width[lane][point] = 0;
-        down_len[visit][lane] = 1;
-        up_len[visit][lane] = 0;
-        return;
-      end
       x = s;
       while (x > 0 && channel.opens(lane, point, x - 1)) x--;
       y = s;
       while (y < code_max && channel.opens(lane, point, y + 1)) y++;
+      for (int c = s - 1; c >= 0 && c >= x - 1; c--) path[visit][lane].push_back(c);
+      if (s < code_max) begin
+        for (int c = s + 1; c <= code_max && c <= y + 1; c++) path[visit][lane].push_back(c);
+      end
       left[lane][point] = x;
       right[lane][point] = y;
       width[lane][point] = y - x + 1;
-      down_len[visit][lane] = s - ((x > 0) ? x - 1 : 0) + 1;
-      up_len[visit][lane] = (s == code_max) ? 0 : ((y < code_max) ? y + 1 : code_max) - s;
+      rest[visit][lane] = s;
+    endfunction
+
+    function void search(int visit, int point, int lane, int s);
+      path[visit][lane].push_back(s);
+      rest[visit][lane] = s;
+      width[lane][point] = 0;
+      if (channel.opens(lane, point, s)) walk_out(visit, point, lane, s);
+    endfunction
+
+    function void scan(int visit, int point, int lane);
+      width[lane][point] = 0;
+      for (int k = 0; k < scan_steps; k++) begin
+        int c;
+        c = k * stride + stride / 2;
+        path[visit][lane].push_back(c);
+        rest[visit][lane] = c;
+        if (channel.opens(lane, point, c)) begin
+          walk_out(visit, point, lane, c);
+          return;
+        end
+      end
     endfunction
 
     function void run(int point_count, int nominal_point, bit write);
       int points;
       int walk[$];
       int walk_start[];
-      int longest;
-      bit any_live;
+      bit anchored[];
+      bit nominal_open[];
 
       count = point_count;
       nominal = nominal_point;
@@ -164,7 +182,10 @@ package gly_eye_tb_pkg;
       order.delete();
       positions.delete();
       live = new[lanes];
+      anchored = new[lanes];
+      nominal_open = new[lanes];
       visited = new[points];
+      visit_of = new[points];
       left = new[lanes];
       right = new[lanes];
       width = new[lanes];
@@ -176,8 +197,6 @@ package gly_eye_tb_pkg;
       end
 
       // full sweep at the nominal point
-      any_live   = 0;
-      any_failed = 0;
       for (int l = 0; l < lanes; l++) begin
         int run_length;
         int best;
@@ -197,52 +216,85 @@ package gly_eye_tb_pkg;
         end
         width[l][nominal] = best;
         live[l] = best > 0;
-        any_live |= live[l];
-        any_failed |= !live[l];
+        nominal_open[l] = live[l];
+        anchored[l] = live[l];
+        if (live[l]) walk_start[l] = point_centre(l, nominal);
       end
       order.push_back(nominal);
       positions.push_back(code_max + 1);
       visited[nominal] = 1;
+      visit_of[nominal] = 0;
 
-      // outward walk
-      if (!write_eye && any_live) begin
+      // outward walk, lanes without a start code scan
+      if (!write_eye) begin
         for (int q = nominal - 1; q >= 0; q--) walk.push_back(q);
         for (int q = nominal + 1; q < count; q++) walk.push_back(q);
       end
-      start = new[walk.size() + 1];
-      down_len = new[walk.size() + 1];
-      up_len = new[walk.size() + 1];
-      start[0] = new[lanes];
-      down_len[0] = new[lanes];
-      up_len[0] = new[lanes];
+      path = new[walk.size() + 1];
+      rest = new[walk.size() + 1];
+      path[0] = new[lanes];
+      rest[0] = new[lanes];
+      last_join = new[groups];
       foreach (walk[v]) begin
         int q;
+        int longest;
         q = walk[v];
-        if (v == 0 || q == nominal + 1) begin
-          for (int l = 0; l < lanes; l++) walk_start[l] = point_centre(l, nominal);
+        if (v > 0 && q == nominal + 1) begin
+          for (int l = 0; l < lanes; l++) begin
+            anchored[l] = nominal_open[l];
+            if (nominal_open[l]) walk_start[l] = point_centre(l, nominal);
+          end
         end
-        start[v+1] = new[lanes];
-        down_len[v+1] = new[lanes];
-        up_len[v+1] = new[lanes];
+        path[v+1] = new[lanes];
+        rest[v+1] = new[lanes];
         longest = 0;
         for (int l = 0; l < lanes; l++) begin
-          if (!live[l]) continue;
-          search(v + 1, q, l, walk_start[l]);
-          if (width[l][q] != 0) walk_start[l] = point_centre(l, q);
-          if (down_len[v+1][l] + up_len[v+1][l] > longest) begin
-            longest = down_len[v+1][l] + up_len[v+1][l];
+          if (anchored[l]) search(v + 1, q, l, walk_start[l]);
+          else scan(v + 1, q, l);
+          if (path[v+1][l].size() > longest) longest = path[v+1][l].size();
+        end
+
+        // a closed lane joins where it and every live lane of its group are open
+        for (int g = 0; g < groups; g++) begin
+          bit group_open;
+          bit joins[$];
+          group_open = 1;
+          for (int b = 0; b < group_bits; b++) begin
+            int l;
+            l = g * group_bits + b;
+            if (live[l] && width[l][q] == 0) group_open = 0;
+          end
+          for (int b = 0; b < group_bits; b++) begin
+            int l;
+            l = g * group_bits + b;
+            joins.push_back(group_open && !live[l] && width[l][q] != 0);
+          end
+          foreach (joins[b]) begin
+            if (joins[b]) begin
+              live[g*group_bits+b] = 1;
+              last_join[g] = v + 1;
+            end
+          end
+        end
+        for (int l = 0; l < lanes; l++) begin
+          if (live[l] && width[l][q] != 0) begin
+            anchored[l]   = 1;
+            walk_start[l] = point_centre(l, q);
           end
         end
         order.push_back(q);
         positions.push_back(longest);
         visited[q] = 1;
+        visit_of[q] = v + 1;
       end
 
-      // narrowest eye per group and point
+      // final eye map, a closed lane counts as width 0
       narrow = new[groups];
       live_count = new[groups];
       chosen = new[groups];
       group_dead = new[groups];
+      any_failed = 0;
+      for (int l = 0; l < lanes; l++) any_failed |= !live[l];
       for (int g = 0; g < groups; g++) begin
         narrow[g] = new[points];
         live_count[g] = new[points];
@@ -282,6 +334,12 @@ package gly_eye_tb_pkg;
         end
         chosen[g] = best;
       end
+    endfunction
+
+    // a point visited before the group's last join is written twice
+    function int map_writes(int group, int point);
+      if (!visited[point]) return 0;
+      return (visit_of[point] < last_join[group]) ? 2 : 1;
     endfunction
 
     function int total_positions();
