@@ -26,8 +26,8 @@ gly_cmd     the only master of the command port, command-table jobs, training
 gly_cmp     retire of every ledger entry at its due beat, three-stage compare
             pipeline, replay generators, latency evaluation, DQS window and
             mode-register capture
-gly_eye     read eye at the nominal Vref, the Vref walk, per-group Vref choice,
-            write eye
+gly_eye     read eye at the nominal Vref, the Vref walk with the scan of lanes
+            closed at the nominal point, per-group Vref choice, write eye
 gly_lvl     write leveling and receive-enable training
 gly_trk     early/late votes, the read PI loop, the oscillator write loop,
             settle
@@ -118,8 +118,11 @@ follows.
   group's next values are computed in the cycle after the pick.
 * Command issue: the next command and the next PRBS15 burst are prepared one
   cycle ahead, so a command can be accepted every cycle.
-* Eye sweep: every lane has its own run tracker, and the per-group minimum and
-  Vref choice take a pipeline stage each.
+* Eye sweep: every lane has its own run tracker and scan stepper, and the
+  per-group join, minimum and Vref choice take a pipeline stage each. The
+  eye-map words that a late join makes stale are written again after the last
+  point by a counter over points and groups, not by a search of the map
+  memory.
 * Code readback: the code window read is spread over the APB wait states.
 
 No divide operator is used. Centres use an add and a shift, and register

@@ -383,27 +383,67 @@ from 0 to ``CODE_MAX`` in steps of one. For each lane the block keeps the
 widest run of consecutive passing positions (the first one found on a tie).
 Its left and right edges are the first and last passing codes of the run, its
 width is ``right - left + 1`` and its centre is ``(left + right + 1) >> 1``.
-A lane with no passing position at the nominal point is marked failed.
+A lane with a passing position at the nominal point is live from the start.
 
 The other points are then visited walking outward from the nominal point:
-``n - 1`` down to 0, then ``n + 1`` up to ``COUNT - 1``. At each point, each
-live lane starts from its centre at the neighbouring point already visited
-(the nominal point for ``n - 1`` and ``n + 1``). It tests that code, then
-steps down one code per position until it fails (or reaches 0), then steps up
-from the start until it fails (or reaches ``CODE_MAX``). A lane that fails its
-start code is closed at that point (width 0). Lanes that have finished stay at
-their start code and their results are ignored.
+``n - 1`` down to 0, then ``n + 1`` up to ``COUNT - 1``. The nominal point has
+walk index 0 and the ``k``-th point visited after it has walk index ``k``. At
+each point every lane either walks from a start code or scans, one code per
+position, and the point ends after the position at which every lane has
+finished.
 
-For each (rank, group, point) the narrowest eye over the group's live lanes is
-written to the eye map. Per group the chosen point has the widest narrowest
-eye. A tie goes to the point nearer the nominal point, then to the lower
-index. The group's Vref code takes the chosen point's value and its live lanes
-take their centres at that point. A failed lane keeps its code from the step's
-start and is never centred. A group with no live lane keeps its codes and
-Vref, is set in ``GROUP_FAIL`` and the step ends with ``ITEM_FAIL``.
+A walking lane tests its start code, then steps down one code per position
+until it fails (or reaches 0), then steps up from the start until it fails (or
+reaches ``CODE_MAX``). A lane that fails its start code is closed at that
+point.
+
+A lane without a start code scans the codes ``k * S + S / 2`` for ``k`` = 0,
+1, 2 and so on, where the stride ``S`` is a quarter UI (``2^(FINE_W-2)``
+codes). At its first passing code it walks out from that code, first down from
+the code below it and then up from the code above it. A lane whose scan passes
+no code is closed at that point, after 16 positions. The stride is chosen
+below the narrowest eye of the requirements (0.35 UI), so the scan cannot step
+over a passing run of a quarter UI or more. At ``FINE_W`` = 6 with 3 fine
+steps of jitter either way, a 0.35 UI eye still passes at least 16
+consecutive codes.
+
+A lane's edges at a point are those of the passing run that holds its start
+code or its first passing scan code, and a lane closed at a point has width 0
+there. A lane that has finished holds its start code (after a scan, its first
+passing code or its last scan code) until the point ends.
+
+Start codes are kept per side of the nominal point. After the nominal point a
+live lane takes its nominal centre as its start code, and the other lanes have
+none. After every later point, a live lane that is open there takes its centre
+at that point, and every other lane keeps what it had. When the walk turns to
+``n + 1``, only the lanes that were live at the nominal point start from their
+nominal centre again, and every other lane scans.
+
+A lane that is not live joins its group, and is live from then on, at the
+first point at which it is open and every live lane of its group is open too.
+Several lanes can join at one point, and in a group without a live lane a lane
+joins wherever it is open. A lane that has not joined by the last point is
+marked failed. It is never centred and keeps its code from the step's start.
+
+Each eye-map word holds, for one (rank, group, point), the number of live
+lanes of the group at the end of the step and the narrowest width among them
+at that point, where a lane closed at that point counts as width 0. A point's
+words are written when the point ends. The words of a group's points whose
+walk index is lower than that of the group's last join counted too few lanes,
+and they are written again after the last point, with width 0 and the final
+number of live lanes. Width 0 is exact there, because either the joining lane
+or a live lane was closed at each such point. Until the step has ended a read
+can return the first word of such a point.
+
+Per group the chosen point has the widest narrowest eye. A tie goes to the
+point nearer the nominal point, then to the lower index. Every live lane of
+the group is open at the chosen point. The group's Vref code takes the chosen
+point's value and its live lanes take their centres at that point. A group
+with no live lane keeps its codes and Vref and is set in ``GROUP_FAIL``.
 
 Results (left, right, centre and status) are written per lane at the end of
-the step.
+the step. The step ends with ``ITEM_FAIL`` when a lane has failed, otherwise
+with ``OK``.
 
 Write-eye step
 ~~~~~~~~~~~~~~
