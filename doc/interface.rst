@@ -421,9 +421,10 @@ nominal centre again, and every other lane scans.
 
 A lane that is not live joins its group, and is live from then on, at the
 first point at which it is open and every live lane of its group is open too.
-Several lanes can join at one point, and in a group without a live lane a lane
-joins wherever it is open. A lane that has not joined by the last point is
-marked failed. It is never centred and keeps its code from the step's start.
+Several lanes can join at one point, and in a group without a live lane every
+lane that is open at a point joins there. A lane that has not joined by the
+last point is marked failed. It is never centred and keeps its code from the
+step's start.
 
 Each eye-map word holds, for one (rank, group, point), the number of live
 lanes of the group at the end of the step and the narrowest width among them
@@ -431,9 +432,9 @@ at that point, where a lane closed at that point counts as width 0. A point's
 words are written when the point ends. The words of a group's points whose
 walk index is lower than that of the group's last join counted too few lanes,
 and they are written again after the last point, with width 0 and the final
-number of live lanes. Width 0 is exact there, because either the joining lane
-or a live lane was closed at each such point. Until the step has ended a read
-can return the first word of such a point.
+number of live lanes. At each such point the joining lane or a lane already
+live was closed, so the narrowest width there is 0. Until the step has ended a
+read can return the first word of such a point.
 
 Per group the chosen point has the widest narrowest eye. A tie goes to the
 point nearer the nominal point, then to the lower index. Every live lane of

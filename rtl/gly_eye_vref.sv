@@ -192,9 +192,9 @@ module gly_eye_vref
     end
   end
 
-  // Points visited before a group's last join counted one lane too few, so
-  // after the last point their words are written again as closed. An idle
-  // slot after every point keeps a firmware read from waiting past one burst.
+  // words of points visited before a group's last join left that lane out and
+  // are written again as closed after the last point, with an idle slot after
+  // each point so that a firmware read waits for one burst at most
   assign rewrite_index = (rewrite_point <= nominal_point) ? nominal_point - rewrite_point :
       rewrite_point;
 
