@@ -10,7 +10,9 @@ DV_F := dv/dv.f
 RTL_SRC := $(shell sed -e 's/\#.*//' $(RTL_F))
 
 VERILATOR ?= verilator
-VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -O2
+# More output groups than jobs, so that make can balance the large test processes
+# across the jobs it has.
+VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -O2 --output-groups 16
 LINT_FLAGS := --lint-only -Wall rtl/lint_waivers.vlt
 
 # tests run at the default size; a test that is listed as a known failure
@@ -68,24 +70,38 @@ unit:
 	test $$fail -eq 0
 
 # top-level testbench
+TB_SRC := $(RTL_SRC) $(shell sed -e 's/\#.*//' -e '/^[-+]/d' $(DV_F) dv/ver.f 2>/dev/null) \
+  $(wildcard dv/tb/*.svh dv/tests/*.svh)
+
+# build one testbench: binary path, extra options
+define build_tb
+	@mkdir -p $(dir $(1))
+	@$(VERILATOR) --binary $(VFLAGS) -f $(RTL_F) -f $(DV_F) --top-module gly_tb $(2) \
+	  -Mdir $(dir $(1))obj -o ../$(notdir $(1)) > $(dir $(1))build.log 2>&1 \
+	  || (tail -40 $(dir $(1))build.log; echo "BUILD FAILED"; exit 1)
+endef
+
 TB := $(BUILD)/tb/gly_tb
-$(TB): $(RTL_SRC) $(shell sed -e 's/\#.*//' -e '/^[-+]/d' $(DV_F) dv/ver.f 2>/dev/null) $(wildcard dv/tb/*.svh dv/tests/*.svh)
-	@mkdir -p $(BUILD)/tb
-	@$(VERILATOR) --binary $(VFLAGS) -f $(RTL_F) -f $(DV_F) --top-module gly_tb \
-	  -Mdir $(BUILD)/tb/obj -o ../gly_tb > $(BUILD)/tb/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/tb/build.log; echo "BUILD FAILED"; exit 1)
+$(TB): $(TB_SRC)
+	$(call build_tb,$@,)
+
+# run one test: binary, test name
+define run_tb
+	@mkdir -p $(BUILD)/test
+	@$(1) +TEST=$(2) +SEED=$(SEED) > $(BUILD)/test/$(2).log 2>&1; \
+	grep -q "^TEST $(2) PASSED" $(BUILD)/test/$(2).log && echo "PASS $(2)" \
+	  || (tail -5 $(BUILD)/test/$(2).log; echo "FAIL $(2)"; exit 1)
+endef
 
 run-%: $(TB)
-	@mkdir -p $(BUILD)/test
-	@$(TB) +TEST=$* +SEED=$(SEED) > $(BUILD)/test/$*.log 2>&1; \
-	grep -q "^TEST $* PASSED" $(BUILD)/test/$*.log && echo "PASS $*" || (tail -5 $(BUILD)/test/$*.log; echo "FAIL $*"; exit 1)
+	$(call run_tb,$(TB),$*)
 
 test: $(TB)
 	@$(MAKE) -s --no-print-directory unit > $(BUILD)/unit.log 2>&1; cat $(BUILD)/unit.log
 	@mkdir -p $(BUILD)/test
 	@rm -f $(BUILD)/test/*.log
 	@printf '%s\n' $(TESTS) | xargs -P $(JOBS) -I{} sh -c \
-	  '$(TB) +TEST={} +SEED=$(SEED) > $(BUILD)/test/{}.log 2>&1; true'
+	  '$(MAKE) -s --no-print-directory run-{} > /dev/null 2>&1; true'
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS); do \
 	  if grep -q "^TEST $$t PASSED" $(BUILD)/test/$$t.log; then pass=$$((pass+1)); echo "PASS $$t"; \

@@ -639,6 +639,135 @@
   `include "t_target.svh"
   `include "t_track.svh"
 
+  // Every class of tests runs in its own process. Verilator emits each process as
+  // one C++ function, and a single process holding every test made one file that
+  // took most of the build.
+  bit test_dispatch = 0;
+  int test_classes = 0;
+  int test_declined = 0;
+  int test_classes_done = 0;
+
+  function automatic void test_class_end(bit ran);
+    if (!ran) test_declined++;
+    test_classes_done++;
+  endfunction
+
+  initial begin : main_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "read_eye": t_read_eye();
+      "latency": t_latency();
+      "straddle": t_straddle();
+      "dead_lane": t_dead_lane();
+      "write_eye": t_write_eye();
+      "write_straddle": t_write_straddle();
+      "abort_write": t_abort_write();
+      "two_ranks": t_two_ranks();
+      "rank_disabled": t_rank_disabled();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  initial begin : robust_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "early_close": t_early_close();
+      "grant_timeout": t_grant_timeout();
+      "abort_pending": t_abort_pending();
+      "stuck_cleanup": t_stuck_cleanup();
+      "reset_mid_sweep": t_reset_mid_sweep();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  initial begin : apb_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "apb_regs": t_apb_regs();
+      "apb_conflicts": t_apb_conflicts();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  initial begin : vref_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "vref_2d": t_vref_2d();
+      "vref_ascending": t_vref_ascending();
+      "timeout_vref": t_timeout_vref();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+
+  initial begin : level_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "level_flyby": t_level_flyby();
+      "level_no_feedback": t_level_no_feedback();
+      "level_abort": t_level_abort();
+      "level_reset": t_level_reset();
+      "gate_phase": t_gate_phase();
+      "gate_glitch": t_gate_glitch();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  initial begin : target_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "centring_0", "centring_1", "centring_2", "centring_3", "centring_4", "centring_5",
+          "centring_6", "centring_7", "centring_8", "centring_9":
+        t_centring(test_name.substr(10, 10).atoi());
+      "budget": t_budget();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  initial begin : track_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "track_target", "track_target_low_jitter":
+        t_track_target(test_name, (test_name == "track_target") ? 3 : 1);
+      "track_carry": t_track_carry();
+      "track_clamp": t_track_clamp();
+      "track_settle", "track_settle_write":
+        t_track_settle(test_name, (test_name == "track_settle") ? TRACK_RATE : 0.0);
+      "track_stop": t_track_stop();
+      "track_reset": t_track_reset();
+      "track_apb": t_track_apb();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
   task automatic run_test(string name);
     ver_cfg = new(RANKS, GROUPS, GROUP_BITS, FINE_W);
     ver_stream = new(ver_cfg);
@@ -653,54 +782,9 @@
       ver_service();
     join_none
 
-    case (name)
-      "read_eye": t_read_eye();
-      "latency": t_latency();
-      "straddle": t_straddle();
-      "dead_lane": t_dead_lane();
-      "early_close": t_early_close();
-      "grant_timeout": t_grant_timeout();
-      "abort_pending": t_abort_pending();
-      "stuck_cleanup": t_stuck_cleanup();
-      "reset_mid_sweep": t_reset_mid_sweep();
-      "apb_regs": t_apb_regs();
-      "apb_conflicts": t_apb_conflicts();
-      "vref_2d": t_vref_2d();
-      "vref_ascending": t_vref_ascending();
-      "write_eye": t_write_eye();
-      "write_straddle": t_write_straddle();
-      "two_ranks": t_two_ranks();
-      "rank_disabled": t_rank_disabled();
-      "timeout_vref": t_timeout_vref();
-      "abort_write": t_abort_write();
-      "level_flyby": t_level_flyby();
-      "level_no_feedback": t_level_no_feedback();
-      "level_abort": t_level_abort();
-      "level_reset": t_level_reset();
-      "gate_phase": t_gate_phase();
-      "gate_glitch": t_gate_glitch();
-      "centring_0": t_centring(0);
-      "centring_1": t_centring(1);
-      "centring_2": t_centring(2);
-      "centring_3": t_centring(3);
-      "centring_4": t_centring(4);
-      "centring_5": t_centring(5);
-      "centring_6": t_centring(6);
-      "centring_7": t_centring(7);
-      "centring_8": t_centring(8);
-      "centring_9": t_centring(9);
-      "budget": t_budget();
-      "track_target": t_track_target(name, 3);
-      "track_target_low_jitter": t_track_target(name, 1);
-      "track_carry": t_track_carry();
-      "track_clamp": t_track_clamp();
-      "track_settle": t_track_settle(name, TRACK_RATE);
-      "track_settle_write": t_track_settle(name, 0.0);
-      "track_stop": t_track_stop();
-      "track_reset": t_track_reset();
-      "track_apb": t_track_apb();
-      default: tb_error($sformatf("unknown test %s", name));
-    endcase
+    test_dispatch = 1;
+    wait (test_classes_done == test_classes);
+    if (test_declined == test_classes) tb_error($sformatf("unknown test %s", name));
 
     ver_finish(name);
   endtask
