@@ -106,7 +106,7 @@ formal:
 	$(MAKE) -C dv/formal
 
 mutants:
-	bash scripts/mutants.sh run
+	python3 scripts/mutants.py run --jobs $(JOBS)
 
 synth:
 	$(MAKE) -C syn synth
@@ -118,6 +118,6 @@ clean:
 	rm -rf $(BUILD)
 
 # targets that the continuous integration runs, in order
-CI_TARGETS := lint elab formal test
+CI_TARGETS := lint elab formal test mutants
 print-ci-targets:
 	@echo $(CI_TARGETS)

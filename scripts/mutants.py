@@ -1,14 +1,19 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants.
 
-draw UNIT COUNT TEST [SEED]  appends COUNT rows for UNIT to dv/mutants/mutants.tsv
-run [ID ...]                 applies each row to a copy of the tree and runs its test
+draw UNIT COUNT TEST [SEED]          appends COUNT rows for UNIT to dv/mutants/mutants.tsv
+locate                               finds each row's text again and updates its file and line
+run [--jobs N] [--threads N] [--timeout S] [ID ...]
+                                     applies each row to a copy of the tree and runs its test
 """
+import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -16,6 +21,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+WAIVER_LIMIT = 2
 
 # fixed operator list: (class, pattern, replacement)
 OPERATORS = [
@@ -39,6 +45,15 @@ OPERATORS = [
 CONTROL_LINE = re.compile(r"\b(if|case|state|valid|ready|busy|done|req|ack|start|stop)\b")
 SKIP_LINE = re.compile(r"^\s*(//|import|localparam|parameter|typedef|input|output|logic|module|endmodule|`)|!rst_n")
 
+# a Verilator or C++ compile error, as opposed to a failing simulation
+BUILD_ERROR = re.compile(r"%Error: (Exiting due to|make .*exited|Command Failed)|^\S+:\d+:\d+: (fatal )?error:", re.M)
+# what a failing test prints: a failed count, a FAIL line, an assertion or a fatal
+TEST_FAILURE = re.compile(r"\b[1-9]\d* failed\b|^FAIL\b|%Fatal|%Error: \S+\.sv:\d+", re.M)
+
+
+def normal(text):
+    return " ".join(text.split())
+
 
 def read_table():
     rows = []
@@ -47,29 +62,101 @@ def read_table():
             for text in handle:
                 if text.startswith("#") or not text.strip():
                     continue
-                rows.append(dict(zip(FIELDS, text.rstrip("\n").split("\t"))))
+                fields = text.rstrip("\n").split("\t")
+                if len(fields) != len(FIELDS):
+                    sys.exit(f"mutants: unparsed table line: {text.rstrip()}")
+                rows.append(dict(zip(FIELDS, fields)))
     return rows
+
+
+def write_table(rows):
+    by_id = {r["id"]: r for r in rows}
+    with open(TABLE) as handle:
+        lines = handle.readlines()
+    for index, text in enumerate(lines):
+        if text.startswith("#") or not text.strip():
+            continue
+        key = text.split("\t", 1)[0]
+        if key in by_id:
+            lines[index] = "\t".join(by_id[key][f] for f in FIELDS) + "\n"
+    with open(TABLE, "w") as handle:
+        handle.writelines(lines)
+
+
+def read_waivers():
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for text in handle:
+                if not text.strip() or text.startswith("#"):
+                    continue
+                fields = text.rstrip("\n").split("\t")
+                if len(fields) != 3:
+                    sys.exit(f"mutants: unparsed waiver line: {text.rstrip()}")
+                waivers[fields[0]] = {"proof": fields[1], "reason": fields[2]}
+    return waivers
 
 
 def unit_files(unit):
     with open(os.path.join(ROOT, "rtl", "gly.f")) as handle:
-        names = [line.strip() for line in handle if line.strip()]
+        names = [line.split("#")[0].strip() for line in handle]
     return [n for n in names if re.match(rf"rtl/gly_{unit}(_[a-z0-9_]+)?\.sv$", n)]
+
+
+def source_lines(name):
+    with open(os.path.join(ROOT, name)) as handle:
+        return handle.read().split("\n")
+
+
+def locate(row):
+    """Find the row's old text in its unit's files: (file, line) or an error word."""
+    want = normal(row["old"])
+    hits = []
+    for name in unit_files(row["unit"]):
+        for number, text in enumerate(source_lines(name), 1):
+            if normal(text) == want:
+                hits.append((name, number))
+    if not hits:
+        return "line-gone"
+
+    # the same text twice in a file is told apart by the recorded line
+    same_file = sorted(hits, key=lambda hit: abs(hit[1] - int(row["line"])))
+    same_file = [hit for hit in same_file if hit[0] == row["file"]]
+    if len(same_file) == 1 or (len(same_file) > 1 and abs(same_file[0][1] - int(row["line"]))
+                               < abs(same_file[1][1] - int(row["line"]))):
+        return same_file[0]
+    if len(hits) == 1:
+        return hits[0]
+    return "ambiguous"
+
+
+def locate_all(rows):
+    found = {}
+    moved = False
+    for row in rows:
+        place = locate(row)
+        found[row["id"]] = place
+        if isinstance(place, tuple) and place != (row["file"], int(row["line"])):
+            print(f"mutant {row['id']} moved from {row['file']}:{row['line']} to {place[0]}:{place[1]}")
+            row["file"], row["line"] = place[0], str(place[1])
+            moved = True
+    if moved:
+        write_table(rows)
+    return found
 
 
 def candidates(unit):
     found = []
     for name in unit_files(unit):
-        with open(os.path.join(ROOT, name)) as handle:
-            for number, text in enumerate(handle, 1):
-                code = text.split("//")[0]
-                if SKIP_LINE.search(text) or not code.strip():
-                    continue
-                for kind, pattern, replacement in OPERATORS:
-                    if re.search(pattern, code):
-                        line_class = "control" if CONTROL_LINE.search(code) else "data"
-                        found.append((name, number, line_class, text.rstrip("\n")))
-                        break
+        for number, text in enumerate(source_lines(name), 1):
+            code = text.split("//")[0]
+            if SKIP_LINE.search(text) or not code.strip():
+                continue
+            for kind, pattern, replacement in OPERATORS:
+                if re.search(pattern, code):
+                    line_class = "control" if CONTROL_LINE.search(code) else "data"
+                    found.append((name, number, line_class, text.rstrip("\n")))
+                    break
     return found
 
 
@@ -95,11 +182,17 @@ def draw(unit, count, test, seed):
     os.makedirs(WORK, exist_ok=True)
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+    taken_text = {(r["unit"], normal(r["old"])) for r in rows}
+    pool = [c for c in candidates(unit)
+            if (c[0], str(c[1])) not in taken and (unit, normal(c[3])) not in taken_text]
+
+    # the class split keeps the whole table at half control lines
+    control_now = sum(1 for r in rows if r["class"] == "control")
+    control_need = min(count, max(0, (len(rows) + count) // 2 - control_now))
     picked = []
-    for want in ("control", "data"):
-        need = (count + 1) // 2 if want == "control" else count // 2
+    for want, need in (("control", control_need), ("data", count - control_need)):
         picked += [c for c in shuffled([c for c in pool if c[2] == want], seed)][:need]
+
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     with open(TABLE, "a") as handle:
         if not rows:
@@ -111,76 +204,188 @@ def draw(unit, count, test, seed):
             next_id += 1
 
 
-def run_one(row):
+def copy_tree(row):
     tree = os.path.join(WORK, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
-    for part in ("rtl", "dv", "Makefile", "doc"):
+    for part in ("rtl", "dv", "doc", "Makefile"):
         source = os.path.join(ROOT, part)
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(tree, part))
         else:
             shutil.copy(source, tree)
-    path = os.path.join(tree, row["file"])
+    return tree
+
+
+def apply(tree, row, place):
+    path = os.path.join(tree, place[0])
     with open(path) as handle:
-        lines = handle.readlines()
-    number = int(row["line"])
-    if lines[number - 1].strip() != row["old"]:
-        return row, "line-gone"
-    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
+        lines = handle.read().split("\n")
+    text = lines[place[1] - 1]
+    indent = text[: len(text) - len(text.lstrip())]
+    lines[place[1] - 1] = indent + row["new"]
     with open(path, "w") as handle:
-        handle.writelines(lines)
+        handle.write("\n".join(lines))
+
+
+def descendants(pid):
+    listing = subprocess.run(["ps", "-e", "-o", "pid=,ppid="], capture_output=True, text=True).stdout
+    children = {}
+    for text in listing.splitlines():
+        child, parent = (int(x) for x in text.split())
+        children.setdefault(parent, []).append(child)
+    found = []
+    todo = [pid]
+    while todo:
+        for child in children.get(todo.pop(), []):
+            found.append(child)
+            todo.append(child)
+    return found
+
+
+def command(args, cwd, env, timeout):
+    """Run a command, ending it and every process below it at the time-out."""
+    process = subprocess.Popen(args, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        out, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        for pid in [process.pid] + descendants(process.pid):
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        process.communicate()
+        return None, ""
+    return process.returncode, out
+
+
+def build_logs(tree):
+    text = ""
+    for folder, _, names in os.walk(os.path.join(tree, "build")):
+        for name in names:
+            if name.endswith(".log"):
+                with open(os.path.join(folder, name), errors="replace") as handle:
+                    text += handle.read()
+    return text
+
+
+def run_test(tree, row, env, deadline):
     kind, names = row["test"].split(":")
     targets = [f"unit-{n}" if kind == "unit" else f"run-{n}" for n in names.split("+")]
     for target in targets:
-        try:
-            result = subprocess.run(["make", "-s", "-C", tree, "BUILD=build", "JOBS=2", target],
-                                    capture_output=True, text=True, timeout=3600)
-        except subprocess.TimeoutExpired:
-            return row, "timeout"
-        out = result.stdout + result.stderr
-        if "BUILD FAILED" in out or "Exiting due to" in out:
-            return row, "no-build"
-        if result.returncode != 0:
-            return row, "killed"
-    return row, "survived"
+        left = deadline - time.monotonic()
+        code, out = command(["make", "-s", "-C", tree, "BUILD=build", f"JOBS={env['OMP_NUM_THREADS']}",
+                             target], tree, env, max(1, left))
+        if code is None:
+            return "timeout", target
+        if BUILD_ERROR.search(out) or BUILD_ERROR.search(build_logs(tree)):
+            return "no-build", target
+        if code != 0:
+            return ("killed", target) if TEST_FAILURE.search(out) else ("error", target)
+    return "survived", row["test"]
 
 
-def run(ids):
-    rows = [r for r in read_table() if not ids or r["id"] in ids]
-    if not rows:
+def run_proof(tree, row, proof, env, deadline):
+    source = os.path.join(ROOT, proof)
+    if not os.path.exists(source):
+        return "no-proof", proof
+    work = os.path.join(tree, "proof")
+    os.makedirs(work)
+    os.symlink(os.path.join(ROOT, "rtl"), os.path.join(work, "gold"))
+    os.symlink(os.path.join(tree, "rtl"), os.path.join(work, "gate"))
+    shutil.copy(source, work)
+    code, out = command(["eqy", "-f", "-j", env["OMP_NUM_THREADS"], "-d", "run", os.path.basename(proof)],
+                        work, env, max(1, deadline - time.monotonic()))
+    status = "ERROR"
+    for word in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT"):
+        if os.path.exists(os.path.join(work, "run", word)):
+            status = word
+    if code is None:
+        return "timeout", proof
+    if code == 0 and status == "PASS":
+        return "equivalent", proof
+    return f"proof-{status.lower()}", proof
+
+
+def run_one(row, place, waiver, threads, timeout):
+    start = time.monotonic()
+    if not isinstance(place, tuple):
+        return row, place, "", 0.0
+    tree = copy_tree(row)
+    apply(tree, row, place)
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    env.update(OMP_NUM_THREADS=str(threads), TMPDIR=os.environ.get("TMPDIR", "/tmp"))
+    deadline = start + timeout
+    if waiver:
+        verdict, what = run_proof(tree, row, waiver["proof"], env, deadline)
+    else:
+        verdict, what = run_test(tree, row, env, deadline)
+    return row, verdict, what, time.monotonic() - start
+
+
+def run(argv):
+    parser = argparse.ArgumentParser(prog="mutants.py run")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--threads", type=int, default=0)
+    parser.add_argument("--timeout", type=int, default=2400)
+    parser.add_argument("ids", nargs="*")
+    options = parser.parse_args(argv)
+
+    all_rows = read_table()
+    waivers = read_waivers()
+    if not all_rows:
         print("mutants: 0 passed, 1 failed (empty table)")
         return 1
-    waived = {}
-    if os.path.exists(WAIVERS):
-        with open(WAIVERS) as handle:
-            for text in handle:
-                if text.strip() and not text.startswith("#"):
-                    key, reason = text.rstrip("\n").split("\t", 1)
-                    waived[key] = reason
-    if len(waived) > 2:
-        print("mutants: 0 passed, 1 failed (more than two waivers)")
+    if len(waivers) > WAIVER_LIMIT:
+        print(f"mutants: 0 passed, 1 failed (more than {WAIVER_LIMIT} waivers)")
         return 1
-    jobs = max(1, (os.cpu_count() or 2) // 2)
-    killed = 0
-    bad = 0
-    with ThreadPoolExecutor(jobs) as pool:
-        for row, verdict in pool.map(run_one, rows):
-            if verdict == "survived" and row["id"] in waived:
-                verdict = "waived: " + waived[row["id"]]
-                killed += 1
-            elif verdict == "killed":
-                killed += 1
-            else:
-                bad += 1
-            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
-    print(f"mutants: {killed} passed, {bad} failed")
-    return 0 if bad == 0 else 1
+    places = locate_all(all_rows)
+    rows = [r for r in all_rows if not options.ids or r["id"] in options.ids]
+    if len(rows) != len(options.ids or rows):
+        print("mutants: 0 passed, 1 failed (unknown row)")
+        return 1
+
+    units = sorted({r["unit"] for r in all_rows})
+    control = sum(1 for r in all_rows if r["class"] == "control")
+    print(f"table: {len(all_rows)} rows, {len(units)} units ({' '.join(units)}),"
+          f" {control} control, {len(all_rows) - control} data, {len(waivers)} waived")
+
+    # top-level rows build the whole testbench, so they start first
+    rows.sort(key=lambda r: (not r["test"].startswith("top:"), int(r["id"])))
+    threads = options.threads or max(1, (os.cpu_count() or 1) // options.jobs)
+    os.makedirs(WORK, exist_ok=True)
+    start = time.monotonic()
+    passed = 0
+    failed = 0
+    results = []
+    with ThreadPoolExecutor(options.jobs) as pool:
+        futures = [pool.submit(run_one, r, places[r["id"]], waivers.get(r["id"]), threads, options.timeout)
+                   for r in rows]
+        for future in futures:
+            row, verdict, what, seconds = future.result()
+            results.append((int(row["id"]), row, verdict, what, seconds))
+    for _, row, verdict, what, seconds in sorted(results, key=lambda item: item[0]):
+        good = verdict == "killed" or verdict == "equivalent"
+        passed += good
+        failed += not good
+        note = f" ({waivers[row['id']]['reason']})" if verdict == "equivalent" else ""
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']}"
+              f" {verdict} by {what or '-'}, {seconds:.0f} s{note}")
+    print(f"mutants: wall-clock {time.monotonic() - start:.0f} s with {options.jobs} jobs of {threads} threads")
+    print(f"mutants: {passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
     if len(sys.argv) >= 5 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], int(sys.argv[5]) if len(sys.argv) > 5 else 1)
+    elif len(sys.argv) == 2 and sys.argv[1] == "locate":
+        places = locate_all(read_table())
+        bad = [k for k, v in places.items() if not isinstance(v, tuple)]
+        for key in bad:
+            print(f"mutant {key} {places[key]}")
+        sys.exit(1 if bad else 0)
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2:]))
     else:
