@@ -20,7 +20,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "context"]
 WAIVER_LIMIT = 2
 
 # fixed operator list: (class, pattern, replacement)
@@ -108,39 +108,52 @@ def source_lines(name):
         return handle.read().split("\n")
 
 
+def context(lines, number):
+    """The nearest code line above a line, which tells repeated lines apart."""
+    for text in reversed(lines[: number - 1]):
+        if text.strip() and not text.strip().startswith("//"):
+            return normal(text)
+    return ""
+
+
 def locate(row):
-    """Find the row's old text in its unit's files: (file, line) or an error word."""
+    """Find the row's old text in its unit's files: (file, line, context) or an error word."""
     want = normal(row["old"])
     hits = []
     for name in unit_files(row["unit"]):
-        for number, text in enumerate(source_lines(name), 1):
+        lines = source_lines(name)
+        for number, text in enumerate(lines, 1):
             if normal(text) == want:
-                hits.append((name, number))
+                hits.append((name, number, context(lines, number)))
+    if len(hits) == 1:
+        return hits[0]
     if not hits:
         return "line-gone"
 
-    # the same text twice in a file is told apart by the recorded line
-    same_file = sorted(hits, key=lambda hit: abs(hit[1] - int(row["line"])))
-    same_file = [hit for hit in same_file if hit[0] == row["file"]]
-    if len(same_file) == 1 or (len(same_file) > 1 and abs(same_file[0][1] - int(row["line"]))
-                               < abs(same_file[1][1] - int(row["line"]))):
-        return same_file[0]
-    if len(hits) == 1:
-        return hits[0]
+    # repeated text: the same line above it first, then the nearest to the recorded place
+    near = [hit for hit in hits if hit[2] == row["context"]] or hits
+    if len(near) == 1:
+        return near[0]
+    near = sorted((abs(hit[1] - int(row["line"])), hit) for hit in near if hit[0] == row["file"])
+    if len(near) == 1 or (len(near) > 1 and near[0][0] < near[1][0]):
+        return near[0][1]
     return "ambiguous"
 
 
 def locate_all(rows):
     found = {}
-    moved = False
+    changed = False
     for row in rows:
         place = locate(row)
         found[row["id"]] = place
-        if isinstance(place, tuple) and place != (row["file"], int(row["line"])):
+        if not isinstance(place, tuple):
+            continue
+        if place[:2] != (row["file"], int(row["line"])):
             print(f"mutant {row['id']} moved from {row['file']}:{row['line']} to {place[0]}:{place[1]}")
-            row["file"], row["line"] = place[0], str(place[1])
-            moved = True
-    if moved:
+        if place != (row["file"], int(row["line"]), row["context"]):
+            row["file"], row["line"], row["context"] = place[0], str(place[1]), place[2]
+            changed = True
+    if changed:
         write_table(rows)
     return found
 
@@ -148,14 +161,15 @@ def locate_all(rows):
 def candidates(unit):
     found = []
     for name in unit_files(unit):
-        for number, text in enumerate(source_lines(name), 1):
+        lines = source_lines(name)
+        for number, text in enumerate(lines, 1):
             code = text.split("//")[0]
             if SKIP_LINE.search(text) or not code.strip():
                 continue
             for kind, pattern, replacement in OPERATORS:
                 if re.search(pattern, code):
                     line_class = "control" if CONTROL_LINE.search(code) else "data"
-                    found.append((name, number, line_class, text.rstrip("\n")))
+                    found.append((name, number, line_class, text.rstrip("\n"), context(lines, number)))
                     break
     return found
 
@@ -197,10 +211,10 @@ def draw(unit, count, test, seed):
     with open(TABLE, "a") as handle:
         if not rows:
             handle.write("#" + "\t".join(FIELDS) + "\n")
-        for name, number, line_class, text in picked:
+        for name, number, line_class, text, above in picked:
             new = mutate(text, seed + number)
             handle.write("\t".join([str(next_id), unit, name, str(number), line_class,
-                                    text.strip(), new.strip(), test]) + "\n")
+                                    text.strip(), new.strip(), test, above]) + "\n")
             next_id += 1
 
 
@@ -277,6 +291,8 @@ def run_test(tree, row, env, deadline):
         left = deadline - time.monotonic()
         code, out = command(["make", "-s", "-C", tree, "BUILD=build", f"JOBS={env['OMP_NUM_THREADS']}",
                              target], tree, env, max(1, left))
+        with open(os.path.join(tree, "mutant.log"), "a") as handle:
+            handle.write(f"make {target}: exit {code}\n{out}")
         if code is None:
             return "timeout", target
         if BUILD_ERROR.search(out) or BUILD_ERROR.search(build_logs(tree)):
@@ -297,6 +313,8 @@ def run_proof(tree, row, proof, env, deadline):
     shutil.copy(source, work)
     code, out = command(["eqy", "-f", "-j", env["OMP_NUM_THREADS"], "-d", "run", os.path.basename(proof)],
                         work, env, max(1, deadline - time.monotonic()))
+    with open(os.path.join(tree, "mutant.log"), "a") as handle:
+        handle.write(f"eqy {proof}: exit {code}\n{out}")
     status = "ERROR"
     for word in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT"):
         if os.path.exists(os.path.join(work, "run", word)):

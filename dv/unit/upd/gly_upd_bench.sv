@@ -935,6 +935,26 @@ module gly_upd_bench
     tick();
   endtask
 
+  // a training request raised in the cycle that shows a tracking window's done
+  task automatic test_handover();
+    for (int n = 0; n < 4; n++) begin
+      int start;
+      write_group(3, n, rnd(RANKS), rnd(GROUPS), 1);
+      sources_off();
+      repeat (QUIET) tick();
+      master_tracking = 1;
+      for (int t = 0; t < DONE_TIMEOUT && !win.done; t++) tick();
+      if (!win.done) fail("tracking window never ended");
+      master_tracking = 0;
+      master_req = 1;
+      tick();
+      start = dones;
+      wait_done(start);
+      master_req = 0;
+      tick();
+    end
+  endtask
+
   task automatic test_busy(int cycles, bit with_reset);
     int reset_at = with_reset ? cycles / 2 + rnd(cycles / 4) : -1;
     style = STYLE_RANDOM;
@@ -1042,6 +1062,7 @@ module gly_upd_bench
     test_tracking(BUSY_CYCLES / 2);
     test_busy(BUSY_CYCLES, 1);
     test_busy(BUSY_CYCLES / 2, 0);
+    test_handover();
     repeat (8) tick();
 
     if (code.dirty_any) fail("dirty at the end");
