@@ -447,3 +447,81 @@ Design review cases
 The leveling, gate, settle and tracking cases (R5, R6, R7, R9 and R10) are
 covered by the tests of the third group. The tracking invariants are checked by ``gly_chk_carry`` and
 ``gly_chk_step`` in every test.
+
+Mutants
+-------
+
+``make mutants`` checks that the tests catch one-line faults in the RTL. The
+faults are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv`` is
+applied to its own copy of the tree under ``build/mutants/<id>``, never to
+the product, and that copy runs the row's catching test only. Rows run in
+parallel, ``JOBS`` at a time, and the rows with a top-level test start first
+because each of them builds the whole testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Column
+     - Contents
+   * - ``id``
+     - Row number. A number is never reused.
+   * - ``unit``
+     - Unit whose files hold the line (``gly_<unit>.sv`` and
+       ``gly_<unit>_*.sv`` in ``rtl/gly.f``).
+   * - ``file``, ``line``
+     - Where the text was last found.
+   * - ``class``
+     - ``control`` or ``data``.
+   * - ``old``, ``new``
+     - The line before and after the fault.
+   * - ``test``
+     - ``unit:<name>`` runs ``make unit-<name>``. ``top:<a>+<b>`` runs
+       ``make run-<a>`` and then ``make run-<b>``.
+   * - ``context``
+     - The nearest code line above, which tells repeated lines apart.
+
+``scripts/mutants.py draw <unit> <count> <test>`` adds rows for a unit. It
+shuffles the unit's candidate lines with ``shuf`` on a fixed seed, picks the
+fault from a fixed list of operators and splits the rows between control and
+data lines so that the table stays at half control lines. Rows are only
+added. A row leaves the table only when it does not build or its line is
+gone, and the commit that removes it gives the reason.
+
+Before a run, every row's old text is looked up by content, white space
+ignored, in the unit's files. Text that has moved, also into another file of
+the unit, updates the row's ``file``, ``line`` and ``context`` in the table.
+Text that occurs more than once is matched on its ``context`` first and then
+on the distance to the recorded line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - Meaning
+   * - ``killed``
+     - The test failed: a failed count, a ``FAIL`` line, an assertion or the
+       testbench watchdog.
+   * - ``equivalent``
+     - The row is waived and its eqy proof passed.
+   * - ``survived``
+     - The test passed.
+   * - ``no-build``
+     - Verilator or the C++ compiler stopped.
+   * - ``timeout``
+     - The wall-clock limit of the row was reached (``--timeout``, 2,400 s
+       by default).
+   * - ``error``
+     - The test exited with an error but printed no test failure.
+   * - ``line-gone``, ``ambiguous``
+     - The old text is not found, or is found more than once without a
+       context or distance to choose by.
+   * - ``proof-fail``, ``proof-unknown``, ``proof-error``, ``no-proof``
+     - The waiver's proof did not pass or is missing.
+
+Only ``killed`` and ``equivalent`` pass, so the target fails on every other
+verdict. At most two rows are waived. Each waiver in
+``dv/mutants/waivers.tsv`` gives the row, its eqy script in
+``dv/mutants/eqy`` and the reason. The proof reads the tree's ``rtl`` as
+gold and the mutated copy as gate, and it runs in place of the test.
