@@ -562,17 +562,15 @@ otherwise                                   keeps its code
 ==========================================  ====================================
 
 A lane never moves below 0 or above ``CODE_MAX``. A lane that has moved both
-up and down during the step has crossed its centre and is settled. A settled
-lane moves only when its votes were one-sided the same way in this round and
-in the round before, which lets it follow drift without wandering on noise,
-and its moves do not keep the step going. In the same visit the read loop's
+up and down during the step has crossed its centre, is settled and keeps its
+code for the rest of the step. In the same visit the read loop's
 estimate of the lane is updated from the round's votes as in tracking,
 without the condition on ``A0``, and ``A0`` takes the lane's new code. The new read codes are written as shadow
 codes and the sequencer applies them in a training window. The next round
 starts once no code is pending.
 
 The rounds end after the first round, from the second on, in which no lane
-that was not yet settled moved, or after ``SETTLE_CFG.ROUNDS`` rounds (values
+moved, or after ``SETTLE_CFG.ROUNDS`` rounds (values
 below 2 act as 2). Then, with the read codes inside their eyes, every enabled
 rank that has an oscillator baseline is measured twice, each time followed by
 a training window that applies its write targets (see "Write loop"). The
@@ -582,7 +580,7 @@ seeds its rate. Settle then ends:
 ==============================================  ============  ===========================
 Rounds ended by                                 Result        Report
 ==============================================  ============  ===========================
-a round without moves of lanes not yet settled  settled       none
+a round without moves                           settled       none
 the round limit                                 not settled   ``IRQ_STATUS.ITEM_FAIL``,
                                                               ``FAIL_INFO`` with step 0
 ==============================================  ============  ===========================
@@ -597,11 +595,13 @@ Tracking
 
 While the block tracks, a read loop and a write loop run side by side and
 write their targets as shadow codes. Both loops keep a position and a drift
-rate, and write targets extrapolated ``TRK_PRED.LEAD`` clocks ahead, so that
-a code applied in a window leads the centre by about half the drift of one
-grant interval and the error swings about zero between windows. Firmware sets
-``LEAD`` to half the grant interval plus half of the loop's refresh period.
-The update engine applies the targets in tracking windows, at most two fine
+rate, and write targets extrapolated ``TRK_PRED.LEAD`` clocks ahead. A window
+moves a code by at most two fine steps, so under a drift of two steps per
+grant interval a code that is applied short of its target never catches up.
+Firmware therefore sets ``LEAD`` to about one grant interval. The targets then
+stay far enough ahead for every code to take its full two steps at each
+window, and a code keeps the position relative to the centre that the first
+windows after hand-off gave it. The update engine applies the targets in tracking windows, at most two fine
 steps per code per window, and flags targets outside the code range as
 clamps. Results and active codes stay readable.
 
@@ -653,7 +653,7 @@ mix two codes.
 should be about the number of transitions that a lane sees in one interval
 times ``2 / (2 J + 1)`` for a jitter of ``+-J`` steps. ``KI_SHIFT`` sets the
 rate gain and should be about ``log2(INTERVAL) + 4``. With 0.04 reads per clock
-per rank, ``INTERVAL`` 1024, ``KP_SHIFT`` 6, ``KI_SHIFT`` 14 and ``LEAD`` 4,500,
+per rank, ``INTERVAL`` 1024, ``KP_SHIFT`` 6, ``KI_SHIFT`` 14 and ``LEAD`` 8,000,
 the loop is designed to hold the tracking target under a ramp of one step per
 4,000 clocks with grants every 8,000 clocks and jitter of up to three steps.
 When ``INTERVAL`` exceeds the length of a pass and the shadow port takes every
@@ -711,7 +711,7 @@ settle step.
 
 ``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop too, and suits it when
 it is about ``log2`` of a rank's measurement period plus 3. With ``PERIOD``
-2,000, ``KI_SHIFT`` 14 and ``LEAD`` 4,500 the write loop is designed to hold
+2,000, ``KI_SHIFT`` 14 and ``LEAD`` 8,000 the write loop is designed to hold
 the tracking target.
 When a set of measurements fits in ``PERIOD``, the count behind a write
 target is at most ``PERIOD`` plus the length of one set old when a window

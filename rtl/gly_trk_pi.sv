@@ -128,16 +128,12 @@ module gly_trk_pi
   logic [VOTE_W-1:0] s2_size;
   logic s2_one_sided;
   logic s2_settled;
-  logic s2_was_up;
-  logic s2_was_down;
   logic s2_early;
   logic s2_late;
   logic s2_up;
   logic s2_down;
   logic [RANKS-1:0][LANES-1:0] moved_up;
   logic [RANKS-1:0][LANES-1:0] moved_down;
-  logic [RANKS-1:0][LANES-1:0] voted_up;
-  logic [RANKS-1:0][LANES-1:0] voted_down;
 
   logic s3_valid;
   meta_t s3_meta;
@@ -356,39 +352,31 @@ module gly_trk_pi
     s2_size = s2_err[VOTE_W-1] ? VOTE_W'(-s2_err) : VOTE_W'(s2_err);
     s2_one_sided = (s2_total >= VOTE_W'(MIN_VOTES)) && ({s2_size, 2'b00} >= {2'b00, s2_total});
     s2_settled = 1'b0;
-    s2_was_up = 1'b0;
-    s2_was_down = 1'b0;
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) begin
         if ((s2_meta.rank == RANK_W'(r)) && (s2_meta.group == 5'(l / GROUP_BITS)) &&
             (s2_meta.lane == LANE_IDX_W'(l % GROUP_BITS))) begin
-          s2_settled  = moved_up[r][l] && moved_down[r][l];
-          s2_was_up   = voted_up[r][l];
-          s2_was_down = voted_down[r][l];
+          s2_settled = moved_up[r][l] && moved_down[r][l];
         end
       end
     end
     s2_early = s2_one_sided && !s2_err[VOTE_W-1];
     s2_late = s2_one_sided && s2_err[VOTE_W-1];
-    s2_up = s2_early && (!s2_settled || s2_was_up) && (s2_code != CODE_MAX);
-    s2_down = s2_late && (!s2_settled || s2_was_down) && (s2_code != '0);
+    s2_up = s2_early && !s2_settled && (s2_code != CODE_MAX);
+    s2_down = s2_late && !s2_settled && (s2_code != '0);
   end
 
-  // A lane that has moved both ways has crossed its centre. It then moves
-  // only on two rounds in a row that point the same way, and its moves no
-  // longer hold the step open.
+  // A lane that has moved both ways has crossed its centre and keeps its code
+  // for the rest of the step, because single rounds of votes are too noisy
+  // to follow drift without wandering.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       moved_up <= '0;
       moved_down <= '0;
-      voted_up <= '0;
-      voted_down <= '0;
       moved <= 1'b0;
     end else if (settle_reset) begin
       moved_up <= '0;
       moved_down <= '0;
-      voted_up <= '0;
-      voted_down <= '0;
       moved <= 1'b0;
     end else begin
       if (start && !issuing) moved <= 1'b0;
@@ -399,12 +387,10 @@ module gly_trk_pi
                 (s2_meta.lane == LANE_IDX_W'(l % GROUP_BITS))) begin
               if (s2_up) moved_up[r][l] <= 1'b1;
               if (s2_down) moved_down[r][l] <= 1'b1;
-              voted_up[r][l]   <= s2_early;
-              voted_down[r][l] <= s2_late;
             end
           end
         end
-        if ((s2_up || s2_down) && !s2_settled) moved <= 1'b1;
+        if (s2_up || s2_down) moved <= 1'b1;
       end
     end
   end

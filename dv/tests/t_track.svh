@@ -7,8 +7,8 @@
   localparam int TRACK_OSC_WAIT = 200;
   localparam int TRACK_STOP_BOUND = 20_000;
 
-  // half a grant interval plus half a pass interval, and four UI of oscillator counts
-  localparam int TRACK_LEAD = 4500;
+  // one grant interval of lead, and four UI of oscillator counts
+  localparam int TRACK_LEAD = 8000;
   localparam int TRACK_OSC_BOUND = 1024;
 
   // the channel's oscillator moves 4 counts per fine step, so the gain is 1/4 in 8.8
@@ -213,10 +213,16 @@
     end
   endfunction
 
+  // loop settings can be overridden from the command line to explore them
   task automatic track_params(int kp_shift = 6, int ki_shift = 14, int interval = 1024,
                               int rounds = 16);
+    int lead;
+    lead = TRACK_LEAD;
+    void'($value$plusargs("TRK_KP=%d", kp_shift));
+    void'($value$plusargs("TRK_KI=%d", ki_shift));
+    void'($value$plusargs("TRK_LEAD=%d", lead));
     ver_write(REG_TRK_CFG, {16'(interval), 8'h0, 4'(ki_shift), 4'(kp_shift)});
-    ver_write(REG_TRK_PRED, {16'(TRACK_OSC_BOUND), 16'(TRACK_LEAD)});
+    ver_write(REG_TRK_PRED, {16'(TRACK_OSC_BOUND), 16'(lead)});
     ver_write(REG_TRK_OSC, {16'(TRACK_OSC_WAIT), 16'(TRACK_OSC_PERIOD)});
     ver_write(REG_TRK_GAIN, 32'(16'(TRACK_GAIN)));
     ver_write(REG_SETTLE_CFG, 32'(8'(rounds)));

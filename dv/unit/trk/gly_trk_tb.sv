@@ -147,8 +147,6 @@ module gly_trk_tb
   int ref_last[RANKS][LANES];
   bit ref_up[RANKS][LANES];
   bit ref_down[RANKS][LANES];
-  bit ref_voted_up[RANKS][LANES];
-  bit ref_voted_down[RANKS][LANES];
   longint last_any_take;
   bit ref_moved;
   int pass_dt;
@@ -362,17 +360,11 @@ module gly_trk_tb
       snap_total[b] = tally_total[rank][l];
       move = 0;
       if (dut.u_pi.mode_settle && rank_enabled(rank)) begin
-        int side;
-        bit settled;
-        settled = ref_up[rank][l] && ref_down[rank][l];
-        side = settle_move(snap_diff[b], snap_total[b], 1, 2);
-        move = settle_move(snap_diff[b], snap_total[b], active_rd[rank][l], CODE_MAX);
-        if (settled && ((move > 0) ? !ref_voted_up[rank][l] : !ref_voted_down[rank][l])) move = 0;
-        if ((move != 0) && !settled) ref_moved = 1'b1;
+        if (!(ref_up[rank][l] && ref_down[rank][l]))
+          move = settle_move(snap_diff[b], snap_total[b], active_rd[rank][l], CODE_MAX);
+        if (move != 0) ref_moved = 1'b1;
         if (move > 0) ref_up[rank][l] = 1'b1;
         if (move < 0) ref_down[rank][l] = 1'b1;
-        ref_voted_up[rank][l]   = side > 0;
-        ref_voted_down[rank][l] = side < 0;
       end
       result = pi_update(
           ref_phase[rank][l],
@@ -1055,10 +1047,8 @@ module gly_trk_tb
     for (int r = 0; r < RANKS; r++) begin
       osc_fresh[r] = 1'b1;
       for (int l = 0; l < LANES; l++) begin
-        ref_up[r][l] = 1'b0;
+        ref_up[r][l]   = 1'b0;
         ref_down[r][l] = 1'b0;
-        ref_voted_up[r][l] = 1'b0;
-        ref_voted_down[r][l] = 1'b0;
       end
     end
     ctl.settle_start = 1'b1;
