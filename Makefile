@@ -85,10 +85,14 @@ TB := $(BUILD)/tb/gly_tb
 $(TB): $(TB_SRC)
 	$(call build_tb,$@,)
 
+# Every run starts from random initial state. Its seed is drawn from the test
+# name, so a failure repeats with the same command.
+rand_init = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf %s $(1) | cksum | cut -d' ' -f1) % 65521 + 1 ))
+
 # run one test: binary, test name
 define run_tb
 	@mkdir -p $(BUILD)/test
-	@$(1) +TEST=$(2) +SEED=$(SEED) > $(BUILD)/test/$(2).log 2>&1; \
+	@$(1) +TEST=$(2) +SEED=$(SEED) $(call rand_init,$(2)) > $(BUILD)/test/$(2).log 2>&1; \
 	grep -q "^TEST $(2) PASSED" $(BUILD)/test/$(2).log && echo "PASS $(2)" \
 	  || (tail -5 $(BUILD)/test/$(2).log; echo "FAIL $(2)"; exit 1)
 endef

@@ -11,8 +11,9 @@ active in every test.
 Every test is self-checking, runs on a fixed seed with controller backpressure
 on, and ends with one summary line (``SUMMARY <name>: ...``) followed by
 ``TEST <name> PASSED`` or ``TEST <name> FAILED``. A test fails when any check
-of its own, any bound checker or any command stream check fails. Random
-initial state of the design is allowed (``+verilator+rand+reset+2``).
+of its own, any bound checker or any command stream check fails. Every run
+starts from random initial state (``+verilator+rand+reset+2``) with a
+Verilator seed of its own, drawn from the test name.
 
 Running
 -------

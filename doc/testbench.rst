@@ -49,6 +49,15 @@ Plusarg             Default     Meaning
 ``+VERBOSE``        off         per-lane results in the smoke test
 ==================  ==========  ===============================================
 
+``make run-<name>`` builds ``build/tb/gly_tb`` and runs one test, and
+``make test`` runs the whole list. Both start every run from Verilator's
+random initial state (``+verilator+rand+reset+2``), with
+``+verilator+seed+`` taken from a checksum of the test name, so a failure
+repeats with the same command. The models set their own outputs idle (no
+command, burst, capture or feedback, no acknowledge, ready low) in an initial
+block. Without that the links between the models would carry random
+commands and bursts into the first clock, before any model has stepped.
+
 A run ends with exactly one line, ``TEST <name> PASSED`` or
 ``TEST <name> FAILED (<n> errors)``. Every error is printed as
 ``ERROR: <message> (clock <n>)`` by ``tb_error``. When the watchdog expires, an error that

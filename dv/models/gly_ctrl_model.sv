@@ -116,6 +116,14 @@ module gly_ctrl_model
     next_refresh = 0;
     stalled = 0;
     issued_wdata = '0;
+
+    // links start idle, because the first clock comes before any step has run
+    mem_cmd = '0;
+    phyupd_ack = 1'b0;
+    inject_open = 1'b0;
+    backpressure_ok = 1'b0;
+    own_now = 1'b0;
+    own_cmd = '0;
   end
 
   function automatic bit bus_free(int rank, longint unsigned at_cycle);

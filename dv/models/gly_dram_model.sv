@@ -56,6 +56,9 @@ module gly_dram_model
     end
     next_burst = '0;
     next_data  = '0;
+    burst = '0;
+    level_mode = '0;
+    training = '0;
   end
 
   function automatic longint unsigned store_key(int rank, int bank, logic [ROW_W-1:0] row,

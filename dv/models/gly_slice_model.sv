@@ -460,6 +460,9 @@ module gly_slice_model
     feedback_next = '0;
     capture_next = '0;
     capture_data_next = '0;
+    capture = '0;
+    wl_fb = '0;
+    rd_valid = '0;
   end
 
   always @(posedge clk) begin
