@@ -312,6 +312,16 @@ Two-dimensional eye, write eye and ranks
      - ``RANK_EN`` with rank 1 only.
      - Rank 1 trained, no command to rank 0, its status, results and codes
        untouched.
+   * - ``vref_closed_nominal``
+     - Eight Vref points 4 codes apart, nominal point 6. One lane is closed at
+       every point except points 2 to 5, where its eye is 0.4 UI wide. A
+       second lane of its group is dead.
+     - ``ITEM_FAIL`` for the dead lane, which is failed and keeps its code.
+       The closed lane is centred within 2 steps of the channel's centre. Its
+       group's Vref equals the model's choice from the reported eye map and
+       lies at points 2 to 5, the map counts the group's live lanes without
+       the dead one and has width 0 at every other point, and the walk
+       follows the specified order.
    * - ``timeout_vref``
      - A first run measures the Vref loop, a second run has ``STEP_TIMEOUT``
        halfway through it.

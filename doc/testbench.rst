@@ -240,6 +240,7 @@ Field                     Meaning                                    Default
 ``rd_width_max``          read eye width at the best Vref            0.5 UI
 ``rd_vref_best``          Vref code of the widest read eye           64
 ``vref_curve``            width lost per code squared off the best   0.04
+``rd_width_at``           read eye width of a lane by Vref code      none
 ``wr_skew``               write eye centre minus ``CENTRE``          0
 ``wr_width``              write eye width                            0.5 UI
 ``dead``                  lane has no eye in either direction        0
@@ -267,7 +268,9 @@ Field                     Meaning                                    Default
 
 The read eye width at Vref code ``v`` is
 ``rd_width_max - vref_curve * (v - rd_vref_best)^2``, not below 0, and 0 for a
-dead lane. The helper functions give the expected values.
+dead lane. A lane with an entry in ``rd_width_at[rank][lane]`` for code ``v``
+takes that width instead, which gives a lane an eye of any shape over the
+Vref codes. The helper functions give the expected values.
 
 ========================================  =================================
 Function                                  Value

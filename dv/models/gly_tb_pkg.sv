@@ -115,6 +115,7 @@ package gly_tb_pkg;
     real rd_width_max[CHAN_RANKS][CHAN_LANES];
     int rd_vref_best[CHAN_RANKS][CHAN_LANES];
     real vref_curve;
+    real rd_width_at[CHAN_RANKS][CHAN_LANES][int];
 
     // write side, fine steps
     int wr_skew[CHAN_RANKS][CHAN_LANES];
@@ -206,6 +207,7 @@ package gly_tb_pkg;
       real loss;
       real width;
       if (dead[rank][lane]) return 0.0;
+      if (rd_width_at[rank][lane].exists(vref_code)) return rd_width_at[rank][lane][vref_code];
       loss  = vref_curve * real'((vref_code - rd_vref_best[rank][lane]) ** 2);
       width = rd_width_max[rank][lane] - loss;
       return (width > 0.0) ? width : 0.0;

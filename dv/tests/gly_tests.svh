@@ -710,6 +710,7 @@
       "vref_2d": t_vref_2d();
       "vref_ascending": t_vref_ascending();
       "timeout_vref": t_timeout_vref();
+      "vref_closed_nominal": t_vref_closed_nominal();
       default: ran = 0;
     endcase
     test_class_end(ran);

@@ -146,3 +146,78 @@
     ver_note = $sformatf("STEP_TIMEOUT %0d, TIMEOUT %0d clocks after the step boundary, %0d Vref moves before it",
                          step_clocks, dut.u_chk_progress.last_timeout_count, walked);
   endtask
+
+  // One lane of group 1 is closed at the nominal point and everywhere else except
+  // points 2 to 5, and a second lane of the same group is dead.
+  localparam int CLOSED_POINTS = 8;
+  localparam int CLOSED_NOMINAL = 6;
+  localparam int CLOSED_FIRST = 2;
+  localparam int CLOSED_LAST = 5;
+  localparam int CLOSED_LANE = GROUP_BITS + 1;
+  localparam int CLOSED_DEAD_LANE = GROUP_BITS + 2;
+  localparam real CLOSED_WIDTH_UI = 0.4;
+
+  task automatic t_vref_closed_nominal();
+    gly_step_list_t steps;
+    longint clocks;
+    bit [31:0] word;
+    gly_ref_pkg::eye_point_t point;
+    int group;
+    int code;
+    int chosen;
+    int misses;
+    int wrong;
+    int groups_failed;
+    int left;
+    int right;
+    int centre;
+    int status;
+    real worst;
+
+    chan.randomize_target(1.5, 3.0, 0.35, 0.6, 3);
+    chan.vref_curve = 0.01;
+    for (int p = 0; p < CLOSED_POINTS; p++) vref_points[p] = 7'(46 + 4 * p);
+    for (int p = 0; p < CLOSED_POINTS; p++) begin
+      code = int'(vref_points[p]);
+      chan.rd_width_at[0][CLOSED_LANE][code] =
+          (p >= CLOSED_FIRST && p <= CLOSED_LAST) ? CLOSED_WIDTH_UI * real'(UNIT) : 0.0;
+    end
+    chan.dead[0][CLOSED_DEAD_LANE] = 1;
+    group = CLOSED_LANE / GROUP_BITS;
+    ver_backpressure();
+    ver_setup(.n(4), .vref_nominal(CLOSED_NOMINAL), .vref_count(CLOSED_POINTS));
+    steps = '{STEP_TABLE, STEP_READ_EYE};
+    ver_program(steps);
+    ver_run(4'b0001, clocks);
+
+    // the dead lane fails the step, the closed lane is centred
+    ver_expect_status(0, 0, SST_OK, "vref_closed_nominal");
+    ver_expect_status(0, 1, SST_ITEM_FAIL, "vref_closed_nominal");
+    ver_check_lanes(0, 0, chan.latency[0], misses, worst);
+    ver_check_vref(0, wrong, groups_failed);
+    ver_check_vref_walk(0);
+    ver_result(0, 0, CLOSED_LANE, left, right, centre, status);
+    if (status != gly_ref_pkg::RES_CENTRED)
+      tb_error($sformatf("vref_closed_nominal: lane %0d status %0d, expected centred", CLOSED_LANE,
+                         status));
+
+    // the group can only settle where the closed lane opens
+    chosen = -1;
+    for (int p = 0; p < CLOSED_POINTS; p++) if (int'(vref_points[p]) == port_vref(0, group)) chosen = p;
+    if (chosen < CLOSED_FIRST || chosen > CLOSED_LAST)
+      tb_error($sformatf("vref_closed_nominal: group %0d Vref %0d (point %0d), the lane opens at points %0d to %0d only",
+                         group, port_vref(0, group), chosen, CLOSED_FIRST, CLOSED_LAST));
+    for (int p = 0; p < CLOSED_POINTS; p++) begin
+      ver_read(gly_ref_pkg::eye_map_address(0, group, p), word);
+      point = gly_ref_pkg::eye_point_unpack(word);
+      if (point.live != GROUP_BITS - 1)
+        tb_error($sformatf("vref_closed_nominal: group %0d point %0d eye map counts %0d live lanes, expected %0d",
+                           group, p, point.live, GROUP_BITS - 1));
+      if ((p < CLOSED_FIRST || p > CLOSED_LAST) && point.width != 0)
+        tb_error($sformatf("vref_closed_nominal: group %0d point %0d eye map width %0d where the lane is closed",
+                           group, p, point.width));
+    end
+    ver_note = $sformatf("lane %0d centred at %0d (channel %0.2f), group %0d at point %0d, %0d lane misses, %0d Vref misses, worst read miss %0.2f, %0d clocks",
+                         CLOSED_LANE, centre, chan.true_rd_centre(0, CLOSED_LANE, cycle), group,
+                         chosen, misses, wrong, worst, clocks);
+  endtask
