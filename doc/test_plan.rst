@@ -348,6 +348,15 @@ Leveling, gate, targets and tracking
        noisy feedback near every transition.
      - Every write DQS code within the noise band of the leveled point, so
        the neighbouring CK edge is rejected, and the strobes per position.
+   * - ``level_stable_min``
+     - The fly-by skews of ``level_flyby`` with the widest noisy band of the
+       model (``fb_noise`` of 3, 5 codes), one strobe per position and
+       ``LVL_CFG.STABLE`` at 3, the least value with which a band of 5 codes
+       cannot hold a stable run of zeros followed by one of ones. Three runs
+       with fresh noise.
+     - Every write DQS code within the noise band of the leveled point, so
+       the falling and the neighbouring rising CK edges are rejected, in every
+       run.
    * - ``level_no_feedback``
      - One group, then a whole rank, with feedback stuck.
      - The groups fail and keep their codes, the step ends within its bound,

@@ -356,7 +356,9 @@ random.
 A WR to a rank in a leveling mode is a strobe. With
 ``T = q - leveled_wdqs``, the coarse mode returns 1 for ``|T| < 1 UI`` and
 the fine mode returns 1 when ``T mod 2 UI`` is below 1 UI. The value is
-random when ``T`` lies less than ``fb_noise`` steps from a transition.
+random when ``T`` lies less than ``fb_noise`` steps from a transition, a band
+of ``2 * fb_noise - 1`` codes. Tests set ``fb_noise`` to at most 3, the
+jitter of the target envelope, so the widest noisy band is 5 codes.
 ``wl_fb`` takes the value in clock ``t + fb_delay`` and holds it until the
 next strobe's value arrives.
 

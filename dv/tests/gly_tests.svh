@@ -727,6 +727,7 @@
       "level_no_feedback": t_level_no_feedback();
       "level_abort": t_level_abort();
       "level_reset": t_level_reset();
+      "level_stable_min": t_level_stable_min();
       "gate_phase": t_gate_phase();
       "gate_glitch": t_gate_glitch();
       default: ran = 0;

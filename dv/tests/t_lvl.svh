@@ -573,3 +573,57 @@
     level_rerun("level_reset rerun");
     ver_note = $sformatf("reset in fine leveling, first access after %0d waits, clean rerun", waits);
   endtask
+
+  // The model's feedback is random within fb_noise steps of a transition, a band of
+  // 2 * fb_noise - 1 codes. A falling CK edge counts only if the band holds a stable
+  // run of S zeros followed by S ones, so S equal to fb_noise is the least that rejects it.
+  localparam int LEVEL_NOISE_WORST = 3;
+  localparam int LEVEL_STABLE_RUNS = 3;
+
+  function automatic int level_stable_minimum(int noise);
+    return noise;
+  endfunction
+
+  task automatic t_level_stable_min();
+    gly_step_list_t steps;
+    longint clocks;
+    longint total;
+    int stable;
+    int misses;
+    int worst;
+    int worst_all;
+    string what;
+
+    chan.randomize_target(1.5, 3.0, 0.35, 0.6, 3);
+    chan.fb_noise = LEVEL_NOISE_WORST;
+    for (int r = 0; r < RANKS; r++)
+      for (int g = 0; g < GROUPS; g++) chan.flyby[r][g] = level_flyby(r, g);
+    stable = level_stable_minimum(chan.fb_noise);
+    ver_backpressure();
+    ver_setup(.n(4));
+    level_params(.strobes(1), .stable(stable));
+    level_start_watch();
+    level_segment_check = 1;
+
+    // fresh noise on every run
+    worst_all = 0;
+    total = 0;
+    for (int run = 0; run < LEVEL_STABLE_RUNS; run++) begin
+      what = $sformatf("level_stable_min run %0d", run);
+      level_watch_clear();
+      steps = '{STEP_TABLE, STEP_WLVL};
+      ver_program(steps);
+      level_snapshot();
+      ver_run(ALL_RANKS, clocks);
+      total += clocks;
+      level_expect_all(0, SST_OK, what);
+      level_expect_all(1, SST_OK, what);
+      for (int r = 0; r < RANKS; r++) begin
+        level_check_wdqs(r, '0, chan.fb_noise, what, misses, worst);
+        if (abs_int(worst) > abs_int(worst_all)) worst_all = worst;
+      end
+    end
+    ver_note = $sformatf("STABLE %0d against a noise band of %0d codes, %0d runs, worst write DQS miss %0d steps over %0d groups, %0d clocks",
+                         stable, 2 * chan.fb_noise - 1, LEVEL_STABLE_RUNS, worst_all,
+                         RANKS * GROUPS, total);
+  endtask
