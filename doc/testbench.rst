@@ -74,10 +74,10 @@ Every other name goes to ``run_test(name)`` in ``dv/tests/gly_tests.svh``,
 which is included inside ``gly_tb`` after the firmware helpers, so tests see
 every signal, task and global of the harness. ``run_test`` starts the
 monitors and hands the name to one process per class of tests (main path,
-robustness, APB, Vref, leveling and gate, targets, tracking). Verilator emits
-each process as one C++ function, and keeping the classes apart lets the
-compiler work on them in parallel. An unknown name is reported as an error
-when every class has declined it.
+robustness, APB, Vref, leveling and gate, targets, tracking in two parts).
+Verilator emits each process as one C++ function, and keeping the classes
+apart lets the compiler work on them in parallel. An unknown name is
+reported as an error when every class has declined it.
 
 ==========================  =====================================
 Global                      Meaning

@@ -762,6 +762,18 @@
       "track_clamp": t_track_clamp();
       "track_settle", "track_settle_write":
         t_track_settle(test_name, (test_name == "track_settle") ? TRACK_RATE : 0.0);
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  // the tracking class is split in two because it alone was half of the build
+  initial begin : track_control_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
       "track_stop": t_track_stop();
       "track_reset": t_track_reset();
       "track_apb": t_track_apb();
