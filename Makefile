@@ -85,6 +85,20 @@ TB := $(BUILD)/tb/gly_tb
 $(TB): $(TB_SRC)
 	$(call build_tb,$@,)
 
+# training corners of the tested range, a small build each with the training tests only
+TRAIN_CORNERS := one_rank four_ranks four_groups eight_bits fine5 fine7
+one_rank_T := $(small_G)
+four_ranks_T := -GRANKS=4 -GGROUPS=4 -GGROUP_BITS=4 -GFINE_W=6
+four_groups_T := -GRANKS=2 -GGROUPS=4 -GGROUP_BITS=4 -GFINE_W=6
+eight_bits_T := -GRANKS=2 -GGROUPS=4 -GGROUP_BITS=8 -GFINE_W=6
+fine5_T := -GRANKS=2 -GGROUPS=4 -GGROUP_BITS=4 -GFINE_W=5
+fine7_T := -GRANKS=2 -GGROUPS=4 -GGROUP_BITS=4 -GFINE_W=7
+CORNER_TBS := $(foreach c,$(TRAIN_CORNERS),$(BUILD)/corner/$(c)/gly_tb)
+CORNER_TESTS := $(addprefix corner_,$(TRAIN_CORNERS))
+
+$(CORNER_TBS): $(BUILD)/corner/%/gly_tb: $(TB_SRC)
+	$(call build_tb,$@,+define+GLY_TRAINING_ONLY $($*_T))
+
 # Every run starts from random initial state. Its seed is drawn from the test
 # name, so a failure repeats with the same command.
 rand_init = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf %s $(1) | cksum | cut -d' ' -f1) % 65521 + 1 ))
@@ -97,17 +111,20 @@ define run_tb
 	  || (tail -5 $(BUILD)/test/$(2).log; echo "FAIL $(2)"; exit 1)
 endef
 
+$(addprefix run-,$(CORNER_TESTS)): run-corner_%: $(BUILD)/corner/%/gly_tb
+	$(call run_tb,$<,corner_$*)
+
 run-%: $(TB)
 	$(call run_tb,$(TB),$*)
 
-test: $(TB)
+test: $(TB) $(CORNER_TBS)
 	@$(MAKE) -s --no-print-directory unit > $(BUILD)/unit.log 2>&1; cat $(BUILD)/unit.log
 	@mkdir -p $(BUILD)/test
 	@rm -f $(BUILD)/test/*.log
-	@printf '%s\n' $(TESTS) | xargs -P $(JOBS) -I{} sh -c \
+	@printf '%s\n' $(TESTS) $(CORNER_TESTS) | xargs -P $(JOBS) -I{} sh -c \
 	  '$(MAKE) -s --no-print-directory run-{} > /dev/null 2>&1; true'
 	@pass=0; fail=0; known=0; \
-	for t in $(TESTS); do \
+	for t in $(TESTS) $(CORNER_TESTS); do \
 	  if grep -q "^TEST $$t PASSED" $(BUILD)/test/$$t.log; then pass=$$((pass+1)); echo "PASS $$t"; \
 	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then known=$$((known+1)); echo "KNOWN-FAIL $$t"; \
 	  else fail=$$((fail+1)); echo "FAIL $$t"; tail -5 $(BUILD)/test/$$t.log; fi; \

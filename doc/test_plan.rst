@@ -400,6 +400,30 @@ Leveling, gate, targets and tracking
      - No code moves while stopped, clean restart, results unchanged and
        readable.
 
+Parameter corners
+~~~~~~~~~~~~~~~~~
+
+The test target also builds the testbench at the corners of the tested range
+and runs one full-training test in each build. The corner builds define
+``GLY_TRAINING_ONLY``, so they hold the leveling and target classes of tests
+only. Each run trains two seeded channels in the whole target envelope with
+the full program (table, latency, leveling, gate, read eye over 16 Vref
+points, write eye) on every rank, and applies the checks of the centring
+tests: every read point within 2 steps and every write point within 3 of
+the channel's true centre, Vref by the model's choice, write DQS and gate
+codes on the channel's values.
+
+======================  =====  ======  ==========  ======
+Test                    Ranks  Groups  Group bits  Fine
+======================  =====  ======  ==========  ======
+``corner_one_rank``     1      4       4           6
+``corner_four_ranks``   4      4       4           6
+``corner_four_groups``  2      4       4           6
+``corner_eight_bits``   2      4       8           6
+``corner_fine5``        2      4       4           5
+``corner_fine7``        2      4       4           7
+======================  =====  ======  ==========  ======
+
 Cover points
 ------------
 

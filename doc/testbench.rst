@@ -77,7 +77,9 @@ monitors and hands the name to one process per class of tests (main path,
 robustness, APB, Vref, leveling and gate, targets, tracking in two parts).
 Verilator emits each process as one C++ function, and keeping the classes
 apart lets the compiler work on them in parallel. An unknown name is
-reported as an error when every class has declined it.
+reported as an error when every class has declined it. With
+``GLY_TRAINING_ONLY`` defined only the leveling and target classes are
+built, which is how the corner builds of the test target are kept small.
 
 ==========================  =====================================
 Global                      Meaning

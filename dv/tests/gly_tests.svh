@@ -652,6 +652,7 @@
     test_classes_done++;
   endfunction
 
+`ifndef GLY_TRAINING_ONLY
   initial begin : main_tests
     bit ran;
     test_classes++;
@@ -716,6 +717,7 @@
     test_class_end(ran);
   end
 
+`endif
 
   initial begin : level_tests
     bit ran;
@@ -745,11 +747,15 @@
           "centring_6", "centring_7", "centring_8", "centring_9":
         t_centring(test_name.substr(10, 10).atoi());
       "budget": t_budget();
-      default: ran = 0;
+      default: begin
+        if (test_name.substr(0, 6) == "corner_") t_train_corner();
+        else ran = 0;
+      end
     endcase
     test_class_end(ran);
   end
 
+`ifndef GLY_TRAINING_ONLY
   initial begin : track_tests
     bit ran;
     test_classes++;
@@ -781,6 +787,7 @@
     endcase
     test_class_end(ran);
   end
+`endif
 
   task automatic run_test(string name);
     ver_cfg = new(RANKS, GROUPS, GROUP_BITS, FINE_W);

@@ -158,3 +158,48 @@
                          figures.clocks, TARGET_BUDGET, ctrl.grants, target_latencies(figures),
                          figures.read_worst, figures.write_worst);
   endtask
+
+  // full training at one corner of the parameter range
+  localparam int CORNER_CHANNELS = 2;
+
+  task automatic t_train_corner();
+    target_figures_t figures;
+    int unsigned first;
+    int unsigned channel_seed;
+    int missed;
+    real read_worst;
+    real write_worst;
+    longint longest;
+
+    first = 1001 + CORNER_CHANNELS * (seed - 1);
+    max_cycles = 2_000_000 * CORNER_CHANNELS + 1_000_000;
+    missed = 0;
+    read_worst = 0.0;
+    write_worst = 0.0;
+    longest = 0;
+    ver_backpressure();
+
+    for (int c = 0; c < CORNER_CHANNELS; c++) begin
+      channel_seed = first + c;
+      if (c > 0) begin
+        reset_dut(16);
+        wait_clocks(8);
+      end
+      target_channel(channel_seed);
+      target_program(4, 3);
+      ver_run(ALL_RANKS, figures.clocks);
+      target_check($sformatf("%s channel %0d", test_name, channel_seed), figures);
+
+      $display("%s: channel %0d: L %s, worst read %0.2f, write %0.2f, write DQS %0d, gate %0d, %0d misses, %0d clocks",
+               test_name, channel_seed, target_latencies(figures), figures.read_worst,
+               figures.write_worst, figures.wdqs_worst, figures.gate_worst, figures.misses,
+               figures.clocks);
+      if (figures.misses > 0) missed++;
+      read_worst = worse(read_worst, figures.read_worst);
+      write_worst = worse(write_worst, figures.write_worst);
+      if (figures.clocks > longest) longest = figures.clocks;
+    end
+    ver_note = $sformatf("%0d ranks, %0d groups of %0d bits, %0d-bit fine codes, %0d channels, %0d with misses, worst read %0.2f (limit %0d), write %0.2f (limit %0d), longest training %0d clocks",
+                         RANKS, GROUPS, GROUP_BITS, FINE_W, CORNER_CHANNELS, missed, read_worst,
+                         READ_TOLERANCE, write_worst, WRITE_TOLERANCE, longest);
+  endtask
