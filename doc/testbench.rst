@@ -40,15 +40,15 @@ and pulls in ``dv/ver.f`` (reference model, bound checkers and tests). Smaller
 builds are made with ``-GRANKS=``, ``-GGROUPS=``, ``-GGROUP_BITS=``,
 ``-GFINE_W=`` and ``-GLEDGER_DEPTH=``. The clock period is 2.78 ns.
 
-==================  ==========  ===============================================
-Plusarg             Default     Meaning
-==================  ==========  ===============================================
-``+TEST=name``      ``smoke``   test to run
-``+SEED=n``         1           seed of the channel, controller and APB timing
-``+MAX_CYCLES=n``   5000000     watchdog in clocks
-``+VERBOSE``        off         per-lane results in the smoke test
-``+SEAMLESS_DQS``   off         sets ``seamless_dqs`` of the channel
-==================  ==========  ===============================================
+======================  ==========  ===============================================
+Plusarg                 Default     Meaning
+======================  ==========  ===============================================
+``+TEST=name``          ``smoke``   test to run
+``+SEED=n``             1           seed of the channel, controller and APB timing
+``+MAX_CYCLES=n``       5000000     watchdog in clocks
+``+VERBOSE``            off         per-lane results in the smoke test
+``+NO_SEAMLESS_DQS``    off         clears ``seamless_dqs`` of the channel
+======================  ==========  ===============================================
 
 ``make run-<name>`` builds ``build/tb/gly_tb`` and runs one test, and
 ``make test`` runs the whole list. Both start every run from Verilator's
@@ -260,7 +260,7 @@ Field                     Meaning                                    Default
 ``glitch``                high pulse before the preamble             0
 ``glitch_offset``         glitch start in beats before the preamble  3
 ``glitch_width``          glitch width                               0.5 UI
-``seamless_dqs``          no preamble between back-to-back reads     0
+``seamless_dqs``          no preamble between back-to-back reads     1
 ``fb_delay``              leveling feedback delay in clocks          8
 ``fb_noise``              noisy band around a feedback transition    2
 ``fb_stuck``              feedback held at 0 or 1, -1 for none       -1
@@ -332,12 +332,12 @@ starting high, and is low elsewhere. With ``glitch`` set, a high pulse of
 ``glitch_width`` starts ``glitch_offset`` beats before the preamble. Sample
 ``rd_dqs[g][b]`` is taken ``re_fine`` steps after core beat ``b``.
 
-Every read shows its own preamble, as the specification defines it per read.
-When reads follow each other within ``pre_beats``, the later preamble
-therefore replaces the last toggles of the earlier burst. A DRAM drives
-seamless reads without a preamble between them, and setting ``seamless_dqs``
-models that, so toggles then win over a later preamble. A glitch never
-replaces a toggle.
+A DDR5 DRAM drives back-to-back reads without a preamble between them, and
+the model does the same by default (``seamless_dqs`` set). Where a later
+read's preamble falls on toggles of an earlier burst, the toggles stay. With
+``seamless_dqs`` cleared every read shows its own preamble, which then
+replaces the last toggles of the earlier burst. A glitch never replaces a
+toggle.
 
 The group's burst is marked in ``rd_valid`` (beats ``16t + L_r`` to
 ``16t + L_r + 15``) and tagged in ``rd_rank`` only when the receive-enable

@@ -173,7 +173,7 @@ package gly_tb_pkg;
       pre_pattern = 16'b0100;
       glitch_offset = 3;
       glitch_width = unit / 2;
-      seamless_dqs = 0;
+      seamless_dqs = 1;
       fb_delay = 8;
       fb_noise = 2;
       osc_per_step = 4.0;

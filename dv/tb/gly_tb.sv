@@ -350,7 +350,7 @@ module gly_tb
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 5_000_000;
 
     chan = new(seed, RANKS, GROUPS, GROUP_BITS, FINE_W);
-    if ($test$plusargs("SEAMLESS_DQS")) chan.seamless_dqs = 1;
+    if ($test$plusargs("NO_SEAMLESS_DQS")) chan.seamless_dqs = 0;
     ctrl = new(seed);
     apb_rng = new(longint'(seed) * 19 + 1);
     u_ctrl.cfg = ctrl;
