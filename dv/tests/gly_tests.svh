@@ -745,7 +745,7 @@
     case (test_name)
       "centring_0", "centring_1", "centring_2", "centring_3", "centring_4", "centring_5",
           "centring_6", "centring_7", "centring_8", "centring_9":
-        t_centring(test_name.substr(10, 10).atoi());
+        t_centring(test_name.substr(9, 9).atoi());
       "budget": t_budget();
       default: begin
         if (test_name.substr(0, 6) == "corner_") t_train_corner();
