@@ -29,7 +29,7 @@ fine5_G := -GRANKS=2 -GGROUPS=8 -GGROUP_BITS=4 -GFINE_W=5
 fine7_G := -GRANKS=2 -GGROUPS=8 -GGROUP_BITS=4 -GFINE_W=7
 proof_G := -GRANKS=2 -GGROUPS=2 -GGROUP_BITS=4 -GFINE_W=4 -GLEDGER_DEPTH=4
 
-.PHONY: all lint elab test coverage formal mutants synth pnr clean
+.PHONY: all lint elab test corners coverage formal mutants synth pnr clean
 all: lint elab test
 
 # lint, every corner of the tested range
@@ -99,6 +99,11 @@ CORNER_TESTS := $(addprefix corner_,$(TRAIN_CORNERS))
 $(CORNER_TBS): $(BUILD)/corner/%/gly_tb: $(TB_SRC)
 	$(call build_tb,$@,+define+GLY_TRAINING_ONLY $($*_T))
 
+# the corner builds run side by side, two compile jobs each
+CORNER_PARALLEL := $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+corners:
+	@$(MAKE) -j $(CORNER_PARALLEL) --no-print-directory JOBS=2 $(CORNER_TBS)
+
 # Every run starts from random initial state. Its seed is drawn from the test
 # name, so a failure repeats with the same command.
 rand_init = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf %s $(1) | cksum | cut -d' ' -f1) % 65521 + 1 ))
@@ -117,7 +122,7 @@ $(addprefix run-,$(CORNER_TESTS)): run-corner_%: $(BUILD)/corner/%/gly_tb
 run-%: $(TB)
 	$(call run_tb,$(TB),$*)
 
-test: $(TB) $(CORNER_TBS)
+test: $(TB) corners
 	@$(MAKE) -s --no-print-directory unit > $(BUILD)/unit.log 2>&1; cat $(BUILD)/unit.log
 	@mkdir -p $(BUILD)/test
 	@rm -f $(BUILD)/test/*.log
