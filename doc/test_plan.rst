@@ -11,8 +11,9 @@ active in every test.
 Every test is self-checking, runs on a fixed seed with controller backpressure
 on, and ends with one summary line (``SUMMARY <name>: ...``) followed by
 ``TEST <name> PASSED`` or ``TEST <name> FAILED``. A test fails when any check
-of its own, any bound checker or any command stream check fails. Random
-initial state of the design is allowed (``+verilator+rand+reset+2``).
+of its own, any bound checker or any command stream check fails. Every run
+starts from random initial state (``+verilator+rand+reset+2``) with a
+Verilator seed of its own, drawn from the test name.
 
 Running
 -------
@@ -311,6 +312,16 @@ Two-dimensional eye, write eye and ranks
      - ``RANK_EN`` with rank 1 only.
      - Rank 1 trained, no command to rank 0, its status, results and codes
        untouched.
+   * - ``vref_closed_nominal``
+     - Eight Vref points 4 codes apart, nominal point 6. One lane is closed at
+       every point except points 2 to 5, where its eye is 0.4 UI wide. A
+       second lane of its group is dead.
+     - ``ITEM_FAIL`` for the dead lane, which is failed and keeps its code.
+       The closed lane is centred within 2 steps of the channel's centre. Its
+       group's Vref equals the model's choice from the reported eye map and
+       lies at points 2 to 5, the map counts the group's live lanes without
+       the dead one and has width 0 at every other point, and the walk
+       follows the specified order.
    * - ``timeout_vref``
      - A first run measures the Vref loop, a second run has ``STEP_TIMEOUT``
        halfway through it.
@@ -337,6 +348,15 @@ Leveling, gate, targets and tracking
        noisy feedback near every transition.
      - Every write DQS code within the noise band of the leveled point, so
        the neighbouring CK edge is rejected, and the strobes per position.
+   * - ``level_stable_min``
+     - The fly-by skews of ``level_flyby`` with the widest noisy band of the
+       model (``fb_noise`` of 3, 5 codes), one strobe per position and
+       ``LVL_CFG.STABLE`` at 3, the least value with which a band of 5 codes
+       cannot hold a stable run of zeros followed by one of ones. Three runs
+       with fresh noise.
+     - Every write DQS code within the noise band of the leveled point, so
+       the falling and the neighbouring rising CK edges are rejected, in every
+       run.
    * - ``level_no_feedback``
      - One group, then a whole rank, with feedback stuck.
      - The groups fail and keep their codes, the step ends within its bound,
@@ -379,6 +399,30 @@ Leveling, gate, targets and tracking
        reads during tracking.
      - No code moves while stopped, clean restart, results unchanged and
        readable.
+
+Parameter corners
+~~~~~~~~~~~~~~~~~
+
+The test target also builds the testbench at the corners of the tested range
+and runs one full-training test in each build. The corner builds define
+``GLY_TRAINING_ONLY``, so they hold the leveling and target classes of tests
+only. Each run trains two seeded channels in the whole target envelope with
+the full program (table, latency, leveling, gate, read eye over 16 Vref
+points, write eye) on every rank, and applies the checks of the centring
+tests: every read point within 2 steps and every write point within 3 of
+the channel's true centre, Vref by the model's choice, write DQS and gate
+codes on the channel's values.
+
+======================  =====  ======  ==========  ======
+Test                    Ranks  Groups  Group bits  Fine
+======================  =====  ======  ==========  ======
+``corner_one_rank``     1      4       4           6
+``corner_four_ranks``   4      4       4           6
+``corner_four_groups``  2      4       4           6
+``corner_eight_bits``   2      4       8           6
+``corner_fine5``        2      4       4           5
+``corner_fine7``        2      4       4           7
+======================  =====  ======  ==========  ======
 
 Cover points
 ------------

@@ -40,15 +40,24 @@ and pulls in ``dv/ver.f`` (reference model, bound checkers and tests). Smaller
 builds are made with ``-GRANKS=``, ``-GGROUPS=``, ``-GGROUP_BITS=``,
 ``-GFINE_W=`` and ``-GLEDGER_DEPTH=``. The clock period is 2.78 ns.
 
-==================  ==========  ===============================================
-Plusarg             Default     Meaning
-==================  ==========  ===============================================
-``+TEST=name``      ``smoke``   test to run
-``+SEED=n``         1           seed of the channel, controller and APB timing
-``+MAX_CYCLES=n``   5000000     watchdog in clocks
-``+VERBOSE``        off         per-lane results in the smoke test
-``+SEAMLESS_DQS``   off         sets ``seamless_dqs`` of the channel
-==================  ==========  ===============================================
+======================  ==========  ===============================================
+Plusarg                 Default     Meaning
+======================  ==========  ===============================================
+``+TEST=name``          ``smoke``   test to run
+``+SEED=n``             1           seed of the channel, controller and APB timing
+``+MAX_CYCLES=n``       5000000     watchdog in clocks
+``+VERBOSE``            off         per-lane results in the smoke test
+``+NO_SEAMLESS_DQS``    off         clears ``seamless_dqs`` of the channel
+======================  ==========  ===============================================
+
+``make run-<name>`` builds ``build/tb/gly_tb`` and runs one test, and
+``make test`` runs the whole list. Both start every run from Verilator's
+random initial state (``+verilator+rand+reset+2``), with
+``+verilator+seed+`` taken from a checksum of the test name, so a failure
+repeats with the same command. The models set their own outputs idle (no
+command, burst, capture or feedback, no acknowledge, ready low) in an initial
+block. Without that the links between the models would carry random
+commands and bursts into the first clock, before any model has stepped.
 
 A run ends with exactly one line, ``TEST <name> PASSED`` or
 ``TEST <name> FAILED (<n> errors)``. Every error is printed as
@@ -65,10 +74,12 @@ Every other name goes to ``run_test(name)`` in ``dv/tests/gly_tests.svh``,
 which is included inside ``gly_tb`` after the firmware helpers, so tests see
 every signal, task and global of the harness. ``run_test`` starts the
 monitors and hands the name to one process per class of tests (main path,
-robustness, APB, Vref, leveling and gate, targets, tracking). Verilator emits
-each process as one C++ function, and keeping the classes apart lets the
-compiler work on them in parallel. An unknown name is reported as an error
-when every class has declined it.
+robustness, APB, Vref, leveling and gate, targets, tracking in two parts).
+Verilator emits each process as one C++ function, and keeping the classes
+apart lets the compiler work on them in parallel. An unknown name is
+reported as an error when every class has declined it. With
+``GLY_TRAINING_ONLY`` defined only the leveling and target classes are
+built, which is how the corner builds of the test target are kept small.
 
 ==========================  =====================================
 Global                      Meaning
@@ -232,6 +243,7 @@ Field                     Meaning                                    Default
 ``rd_width_max``          read eye width at the best Vref            0.5 UI
 ``rd_vref_best``          Vref code of the widest read eye           64
 ``vref_curve``            width lost per code squared off the best   0.04
+``rd_width_at``           read eye width of a lane by Vref code      none
 ``wr_skew``               write eye centre minus ``CENTRE``          0
 ``wr_width``              write eye width                            0.5 UI
 ``dead``                  lane has no eye in either direction        0
@@ -248,7 +260,7 @@ Field                     Meaning                                    Default
 ``glitch``                high pulse before the preamble             0
 ``glitch_offset``         glitch start in beats before the preamble  3
 ``glitch_width``          glitch width                               0.5 UI
-``seamless_dqs``          no preamble between back-to-back reads     0
+``seamless_dqs``          no preamble between back-to-back reads     1
 ``fb_delay``              leveling feedback delay in clocks          8
 ``fb_noise``              noisy band around a feedback transition    2
 ``fb_stuck``              feedback held at 0 or 1, -1 for none       -1
@@ -259,7 +271,9 @@ Field                     Meaning                                    Default
 
 The read eye width at Vref code ``v`` is
 ``rd_width_max - vref_curve * (v - rd_vref_best)^2``, not below 0, and 0 for a
-dead lane. The helper functions give the expected values.
+dead lane. A lane with an entry in ``rd_width_at[rank][lane]`` for code ``v``
+takes that width instead, which gives a lane an eye of any shape over the
+Vref codes. The helper functions give the expected values.
 
 ========================================  =================================
 Function                                  Value
@@ -318,12 +332,12 @@ starting high, and is low elsewhere. With ``glitch`` set, a high pulse of
 ``glitch_width`` starts ``glitch_offset`` beats before the preamble. Sample
 ``rd_dqs[g][b]`` is taken ``re_fine`` steps after core beat ``b``.
 
-Every read shows its own preamble, as the specification defines it per read.
-When reads follow each other within ``pre_beats``, the later preamble
-therefore replaces the last toggles of the earlier burst. A DRAM drives
-seamless reads without a preamble between them, and setting ``seamless_dqs``
-models that, so toggles then win over a later preamble. A glitch never
-replaces a toggle.
+A DDR5 DRAM drives back-to-back reads without a preamble between them, and
+the model does the same by default (``seamless_dqs`` set). Where a later
+read's preamble falls on toggles of an earlier burst, the toggles stay. With
+``seamless_dqs`` cleared every read shows its own preamble, which then
+replaces the last toggles of the earlier burst. A glitch never replaces a
+toggle.
 
 The group's burst is marked in ``rd_valid`` (beats ``16t + L_r`` to
 ``16t + L_r + 15``) and tagged in ``rd_rank`` only when the receive-enable
@@ -345,7 +359,9 @@ random.
 A WR to a rank in a leveling mode is a strobe. With
 ``T = q - leveled_wdqs``, the coarse mode returns 1 for ``|T| < 1 UI`` and
 the fine mode returns 1 when ``T mod 2 UI`` is below 1 UI. The value is
-random when ``T`` lies less than ``fb_noise`` steps from a transition.
+random when ``T`` lies less than ``fb_noise`` steps from a transition, a band
+of ``2 * fb_noise - 1`` codes. Tests set ``fb_noise`` to at most 3, the
+jitter of the target envelope, so the widest noisy band is 5 codes.
 ``wl_fb`` takes the value in clock ``t + fb_delay`` and holds it until the
 next strobe's value arrives.
 

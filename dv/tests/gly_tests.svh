@@ -652,6 +652,7 @@
     test_classes_done++;
   endfunction
 
+`ifndef GLY_TRAINING_ONLY
   initial begin : main_tests
     bit ran;
     test_classes++;
@@ -710,11 +711,13 @@
       "vref_2d": t_vref_2d();
       "vref_ascending": t_vref_ascending();
       "timeout_vref": t_timeout_vref();
+      "vref_closed_nominal": t_vref_closed_nominal();
       default: ran = 0;
     endcase
     test_class_end(ran);
   end
 
+`endif
 
   initial begin : level_tests
     bit ran;
@@ -726,6 +729,7 @@
       "level_no_feedback": t_level_no_feedback();
       "level_abort": t_level_abort();
       "level_reset": t_level_reset();
+      "level_stable_min": t_level_stable_min();
       "gate_phase": t_gate_phase();
       "gate_glitch": t_gate_glitch();
       default: ran = 0;
@@ -741,13 +745,17 @@
     case (test_name)
       "centring_0", "centring_1", "centring_2", "centring_3", "centring_4", "centring_5",
           "centring_6", "centring_7", "centring_8", "centring_9":
-        t_centring(test_name.substr(10, 10).atoi());
+        t_centring(test_name.substr(9, 9).atoi());
       "budget": t_budget();
-      default: ran = 0;
+      default: begin
+        if (test_name.substr(0, 6) == "corner_") t_train_corner();
+        else ran = 0;
+      end
     endcase
     test_class_end(ran);
   end
 
+`ifndef GLY_TRAINING_ONLY
   initial begin : track_tests
     bit ran;
     test_classes++;
@@ -760,6 +768,18 @@
       "track_clamp": t_track_clamp();
       "track_settle", "track_settle_write":
         t_track_settle(test_name, (test_name == "track_settle") ? TRACK_RATE : 0.0);
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  // the tracking class is split in two because it alone was half of the build
+  initial begin : track_control_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
       "track_stop": t_track_stop();
       "track_reset": t_track_reset();
       "track_apb": t_track_apb();
@@ -767,6 +787,7 @@
     endcase
     test_class_end(ran);
   end
+`endif
 
   task automatic run_test(string name);
     ver_cfg = new(RANKS, GROUPS, GROUP_BITS, FINE_W);
