@@ -12,6 +12,7 @@ RTL_SRC := $(shell sed -e 's/\#.*//' $(RTL_F))
 VERILATOR ?= verilator
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -O2
 LINT_FLAGS := --lint-only -Wall rtl/lint_waivers.vlt
+COV_FLAGS := -F dv/coverage/coverage.f
 
 # tests run at the default size; a test that is listed as a known failure
 # in doc/known_issues.rst runs but does not fail the target
@@ -27,7 +28,7 @@ fine5_G := -GRANKS=2 -GGROUPS=8 -GGROUP_BITS=4 -GFINE_W=5
 fine7_G := -GRANKS=2 -GGROUPS=8 -GGROUP_BITS=4 -GFINE_W=7
 proof_G := -GRANKS=2 -GGROUPS=2 -GGROUP_BITS=4 -GFINE_W=4 -GLEDGER_DEPTH=4
 
-.PHONY: all lint elab test coverage formal mutants synth pnr clean
+.PHONY: all lint elab test coverage formal mutants synth pnr netlist clean
 all: lint elab test
 
 # lint, every corner of the tested range
@@ -69,23 +70,27 @@ unit:
 
 # top-level testbench
 TB := $(BUILD)/tb/gly_tb
-$(TB): $(RTL_SRC) $(shell sed -e 's/\#.*//' -e '/^[-+]/d' $(DV_F) dv/ver.f 2>/dev/null) $(wildcard dv/tb/*.svh dv/tests/*.svh)
+$(TB): $(RTL_SRC) $(shell sed -e 's/\#.*//' -e '/^[-+]/d' $(DV_F) dv/ver.f 2>/dev/null) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(wildcard dv/coverage/*.f dv/coverage/*.vlt)
 	@mkdir -p $(BUILD)/tb
-	@$(VERILATOR) --binary $(VFLAGS) -f $(RTL_F) -f $(DV_F) --top-module gly_tb \
+	@$(VERILATOR) --binary $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(DV_F) --top-module gly_tb \
 	  -Mdir $(BUILD)/tb/obj -o ../gly_tb > $(BUILD)/tb/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb/build.log; echo "BUILD FAILED"; exit 1)
 
 run-%: $(TB)
 	@mkdir -p $(BUILD)/test
-	@$(TB) +TEST=$* +SEED=$(SEED) > $(BUILD)/test/$*.log 2>&1; \
+	@$(TB) +TEST=$* +SEED=$(SEED) +verilator+coverage+file+$(BUILD)/test/$*.dat > $(BUILD)/test/$*.log 2>&1; \
 	grep -q "^TEST $* PASSED" $(BUILD)/test/$*.log && echo "PASS $*" || (tail -5 $(BUILD)/test/$*.log; echo "FAIL $*"; exit 1)
 
+# every run writes its coverage data next to its log, for make coverage
+COV_DATA = find $(BUILD)/test $(BUILD)/unit -name '*.dat' ! -name '*__verFiles.dat'
+
 test: $(TB)
+	@mkdir -p $(BUILD)/test $(BUILD)/unit
+	@$(COV_DATA) -delete; touch $(BUILD)/test/coverage.stamp
 	@$(MAKE) -s --no-print-directory unit > $(BUILD)/unit.log 2>&1; cat $(BUILD)/unit.log
-	@mkdir -p $(BUILD)/test
 	@rm -f $(BUILD)/test/*.log
 	@printf '%s\n' $(TESTS) | xargs -P $(JOBS) -I{} sh -c \
-	  '$(TB) +TEST={} +SEED=$(SEED) > $(BUILD)/test/{}.log 2>&1; true'
+	  '$(TB) +TEST={} +SEED=$(SEED) +verilator+coverage+file+$(BUILD)/test/{}.dat > $(BUILD)/test/{}.log 2>&1; true'
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS); do \
 	  if grep -q "^TEST $$t PASSED" $(BUILD)/test/$$t.log; then pass=$$((pass+1)); echo "PASS $$t"; \
@@ -100,7 +105,7 @@ test: $(TB)
 	test $$fail -eq 0
 
 coverage:
-	@echo "coverage is not built yet" ; exit 1
+	@python3 scripts/coverage.py --build $(BUILD) --tests "$(TESTS)" --units "$(UNITS)"
 
 formal:
 	$(MAKE) -C dv/formal
@@ -114,10 +119,44 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
+# synthesized netlist at the layout size: outputs known after reset from X in
+# Icarus, then the smoke test in the Verilator testbench, outside the CI
+FLOW_HOME ?= /opt/orfs/flow
+STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NET := $(BUILD)/netlist
+NETLIST := $(NET)/results/asap7/gly_top_small/base/1_2_yosys.v
+
+$(NETLIST): $(RTL_SRC) syn/config.mk syn/constraint.sdc
+	$(MAKE) -C syn netlist BUILD=$(abspath $(NET))
+
+netlist: $(NETLIST)
+	@cells="$(wildcard $(STDCELL)/*RVT*.v)"; test -n "$$cells" -a -f $(STDCELL)/empty.v \
+	  || (echo "missing cell models in $(STDCELL)"; exit 1)
+	iverilog -g2012 -o $(NET)/reset.vvp rtl/gly_pkg.sv $(wildcard $(STDCELL)/*RVT*.v) $(STDCELL)/empty.v \
+	  dv/models/fakeram7_256x32.sv $(NETLIST) dv/netlist/gly_net_reset_tb.sv > $(NET)/reset.build.log 2>&1 \
+	  || (tail -20 $(NET)/reset.build.log; exit 1)
+	vvp -n $(NET)/reset.vvp > $(NET)/reset.log 2>&1
+	@grep "^NETLIST RESET PASSED" $(NET)/reset.log || (grep -m 20 "ERROR\|^NETLIST" $(NET)/reset.log; exit 1)
+	@# Verilator takes no UDP tables, so its cells are the combinational models
+	@# without them and a plain flop model
+	@mkdir -p $(NET)/cells $(NET)/tb
+	@for file in $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(STDCELL)/*RVT*.v)); do \
+	  sed -e '/^primitive/,/^endprimitive/d' $$file > $(NET)/cells/$$(basename $$file); done
+	@# the netlist has no parameters, so the size overrides of the testbench
+	@# are dropped with a warning, and any port that is not found fails
+	$(VERILATOR) --binary $(VFLAGS) -DGLY_NETLIST -Wwarn-PINNOTFOUND $(small_G) \
+	  $(NET)/cells/*.v dv/netlist/gly_net_flops.v $(STDCELL)/empty.v dv/models/fakeram7_256x32.sv \
+	  rtl/gly_pkg.sv $(NETLIST) -f $(DV_F) --top-module gly_tb \
+	  -Mdir $(NET)/tb/obj -o ../gly_tb > $(NET)/tb.build.log 2>&1 || (tail -30 $(NET)/tb.build.log; exit 1)
+	@! grep "PINNOTFOUND" $(NET)/tb.build.log | grep -v "Parameter not found"
+	$(NET)/tb/gly_tb +TEST=smoke +SEED=$(SEED) > $(NET)/smoke.log 2>&1; \
+	grep -q "^TEST smoke PASSED" $(NET)/smoke.log \
+	  && echo "PASS netlist smoke" || (tail -5 $(NET)/smoke.log; echo "FAIL netlist smoke"; exit 1)
+
 clean:
 	rm -rf $(BUILD)
 
 # targets that the continuous integration runs, in order
-CI_TARGETS := lint elab formal test
+CI_TARGETS := lint elab formal test coverage
 print-ci-targets:
 	@echo $(CI_TARGETS)

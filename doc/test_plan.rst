@@ -383,45 +383,135 @@ Leveling, gate, targets and tracking
 Cover points
 ------------
 
+Every cover point is a named cover property in a bound checker, and
+``make coverage`` reports it from the coverage data of each test that must
+reach it.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 28 16 30 26
 
    * - Cover point
+     - Property
      - Where it is counted
      - Test that must reach it
    * - carry from fine into coarse
+     - ``c_carry``
      - ``gly_chk_carry`` (``carries``)
      - ``read_eye``, ``straddle``
    * - command held by backpressure
+     - ``c_cmd_stall``
      - ``gly_chk_handshake`` (``stalls``)
      - every test
    * - ledger holding every read of a pass (``N`` = 8)
+     - ``c_ledger_pass``
      - ``gly_chk_ledger`` (``deepest``)
      - ``read_eye``
    * - window closed early by the controller
+     - ``c_early_close``
      - controller model, ``IRQ_STATUS.ACK_DROP``
      - ``early_close``
    * - window request withdrawn
+     - ``c_withdraw``
      - controller model
      - ``grant_timeout``, ``abort_pending``
-   * - step timeout and stuck cleanup
-     - ``gly_chk_progress`` (``timeouts``, ``stucks``)
+   * - step timeout
+     - ``c_timeout``
+     - ``gly_chk_progress`` (``timeouts``)
      - ``grant_timeout``, ``stuck_cleanup``, ``timeout_vref``
+   * - stuck cleanup
+     - ``c_stuck``
+     - ``gly_chk_progress`` (``stucks``)
+     - ``stuck_cleanup``
    * - eye across a UI boundary
+     - ``c_straddle``
      - lane results
      - ``straddle``, ``write_straddle``
    * - group with no live lane
+     - ``c_group_dead``
      - ``GROUP_FAIL``
      - ``dead_lane``
    * - results read meeting an engine write
+     - ``c_result_clash``
      - ``apb_conflicts``
      - ``apb_conflicts``
    * - W1C in the cycle of its event
+     - ``c_w1c_event``
      - ``apb_conflicts``
      - ``apb_conflicts``
 
 A test that does not reach its cover point fails.
+
+Code coverage
+-------------
+
+The unit testbenches and the top-level testbench are built with Verilator
+line and branch coverage of the design and with the cover properties on
+(``dv/coverage/coverage.f``). Lines under ``dv/`` carry no coverage points.
+``make test`` therefore leaves one coverage data file beside the log of every
+top-level test and of every unit build, and ``make coverage`` only merges and
+reports them.
+
+A point is hit when any run hits it in any instance and at any build size.
+Verilator counts a branch for each arm of an ``if`` and of a conditional
+operator, and a line point for each block and each ``case`` item. Code in a
+generate branch that no build elaborates has no point, so it is not counted.
+
+The target is 90% of the lines and 90% of the branches of the design, taken
+over all units together. The figures are also given per unit and per file.
+An uncovered point is either reached by a test or excluded in
+``dv/coverage/exclusions.tsv``, which gives its file, its lines (a number, a
+range or a text that appears on the line), the kind of point and the reason. An exclusion that matches no point, or an excluded point that a run
+hits, fails the target.
+
+``make coverage`` also fails when the data of a test or a unit is missing,
+older than a design file or than the start of the last ``make test``, or has
+a line it cannot parse, when ``verilator_coverage`` counts the merged points
+differently, and when a cover point is missed. The reports are written to
+``build/coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Report
+     - Contents
+   * - ``summary.txt``
+     - Lines and branches hit per unit, in total and per file
+   * - ``missed.txt``
+     - Every point that no run hit
+   * - ``exclusions.txt``
+     - Every exclusion with the number of points it removes and its reason
+   * - ``cover_points.txt``
+     - Every cover point with the tests that reached it
+   * - ``annotated/``
+     - The design sources annotated with their counts
+
+Synthesized netlist
+-------------------
+
+``make netlist`` runs outside the continuous integration as a release check.
+It synthesizes the layout build (``RANKS`` = 1, ``GROUPS`` = 4,
+``GROUP_BITS`` = 4, ``FINE_W`` = 6, other parameters at their defaults)
+with the synthesis step of the OpenROAD flow into ``build/netlist`` and runs
+two checks on the netlist.
+
+Icarus simulates the netlist with the platform's cell models (the ``RVT``
+libraries and ``empty.v``) and the fakeram model of the testbench, starting
+from X. Reset is held for 16 clocks with every input at 0 and the
+controller ready. From the last clock of reset and for 64 clocks after it,
+every bit of ``cmd_valid``, ``phyupd_req``, ``pready``, ``pslverr``, ``irq``
+and of the nine code ports must be 0 or 1.
+
+The ``smoke`` test then runs on the netlist in the top-level testbench, built
+by Verilator at the same size. Verilator reads no UDP tables, so this build
+takes the combinational cell models without them and a plain model of the
+one flop cell that the netlist uses (``dv/netlist/gly_net_flops.v``). It is
+two-state, so X is checked by the Icarus run only. The window,
+ledger, handshake, progress and cover checkers observe interfaces inside the
+top level and are left out, and ``gly_chk_carry`` and ``gly_chk_step`` are
+bound to the ports in the testbench. The other tests read checker counters or
+internal state and are not built for the netlist.
 
 Design review cases
 -------------------

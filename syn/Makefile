@@ -4,7 +4,7 @@ NUM_CORES ?= $(shell nproc)
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) WORK_HOME=$(BUILD) NUM_CORES=$(NUM_CORES)
 REPORT = $(BUILD)/reports/asap7/gly_top/base
 
-.PHONY: synth pnr
+.PHONY: synth pnr netlist
 synth:
 	@test -d $(FLOW_HOME) || (echo "missing OpenROAD flow at $(FLOW_HOME)"; exit 1)
 	@mkdir -p $(BUILD)
@@ -22,3 +22,9 @@ pnr:
 	@mkdir -p $(BUILD)
 	$(PNR) > $(BUILD)/pnr.log 2>&1 || (tail -30 $(BUILD)/pnr.log; exit 1)
 	bash check_pnr.sh $(BUILD)
+
+# synthesis only, at the layout size, for the netlist checks
+netlist:
+	@test -d $(FLOW_HOME) || (echo "missing OpenROAD flow at $(FLOW_HOME)"; exit 1)
+	@mkdir -p $(BUILD)
+	$(PNR) synth > $(BUILD)/synth.log 2>&1 || (tail -30 $(BUILD)/synth.log; exit 1)

@@ -1,26 +1,12 @@
-bind gly_top gly_chk_window #(
-  .RANKS(RANKS),
-  .GROUPS(GROUPS),
-  .GROUP_BITS(GROUP_BITS),
-  .FINE_W(FINE_W)
-) u_chk_window (
-  .clk(clk),
-  .rst_n(rst_n),
-  .phyupd_req(phyupd_req),
-  .phyupd_ack(phyupd_ack),
-  .win_len(cfg.win_len),
-  .rd_coarse(rd_coarse),
-  .rd_fine(rd_fine),
-  .wr_coarse(wr_coarse),
-  .wr_fine(wr_fine),
-  .re_coarse(re_coarse),
-  .re_fine(re_fine),
-  .wdqs_coarse(wdqs_coarse),
-  .wdqs_fine(wdqs_fine),
-  .vref(vref)
-);
+// the carry and step checkers see only ports of the top, so they are bound
+// where the testbench has the same names when the top is the netlist
+`ifdef GLY_NETLIST
+`define GLY_PORT_SCOPE gly_tb
+`else
+`define GLY_PORT_SCOPE gly_top
+`endif
 
-bind gly_top gly_chk_carry #(
+bind `GLY_PORT_SCOPE gly_chk_carry #(
   .RANKS(RANKS),
   .GROUPS(GROUPS),
   .GROUP_BITS(GROUP_BITS),
@@ -40,7 +26,7 @@ bind gly_top gly_chk_carry #(
   .wdqs_fine(wdqs_fine)
 );
 
-bind gly_top gly_chk_step #(
+bind `GLY_PORT_SCOPE gly_chk_step #(
   .RANKS(RANKS),
   .GROUPS(GROUPS),
   .GROUP_BITS(GROUP_BITS),
@@ -50,6 +36,30 @@ bind gly_top gly_chk_step #(
   .rst_n(rst_n),
   .phyupd_req(phyupd_req),
   .phyupd_type(phyupd_type),
+  .rd_coarse(rd_coarse),
+  .rd_fine(rd_fine),
+  .wr_coarse(wr_coarse),
+  .wr_fine(wr_fine),
+  .re_coarse(re_coarse),
+  .re_fine(re_fine),
+  .wdqs_coarse(wdqs_coarse),
+  .wdqs_fine(wdqs_fine),
+  .vref(vref)
+);
+
+`ifndef GLY_NETLIST
+
+bind gly_top gly_chk_window #(
+  .RANKS(RANKS),
+  .GROUPS(GROUPS),
+  .GROUP_BITS(GROUP_BITS),
+  .FINE_W(FINE_W)
+) u_chk_window (
+  .clk(clk),
+  .rst_n(rst_n),
+  .phyupd_req(phyupd_req),
+  .phyupd_ack(phyupd_ack),
+  .win_len(cfg.win_len),
   .rd_coarse(rd_coarse),
   .rd_fine(rd_fine),
   .wr_coarse(wr_coarse),
@@ -126,3 +136,25 @@ bind gly_top gly_chk_progress u_chk_progress (
   .step_status(evt.step_status),
   .ev_stuck(evt.ev_stuck)
 );
+
+bind gly_top gly_chk_cover #(
+  .FINE_W(FINE_W)
+) u_chk_cover (
+  .clk(clk),
+  .rst_n(rst_n),
+  .psel(psel),
+  .penable(penable),
+  .pwrite(pwrite),
+  .paddr(paddr),
+  .pwdata(pwdata),
+  .pready(pready),
+  .phyupd_req(phyupd_req),
+  .phyupd_ack(phyupd_ack),
+  .res_we(evt.res_we),
+  .res_data(evt.res_data),
+  .map_we(evt.map_we),
+  .grp_fail_we(evt.grp_fail_we),
+  .ev_ack_drop(evt.ev_ack_drop)
+);
+
+`endif

@@ -263,4 +263,7 @@ module gly_chk_handshake
         + u_shw_lvl.failures + u_shw_trk.failures + u_shw_fw.failures;
   endfunction
 
+  c_cmd_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready);
+
 endmodule

@@ -26,6 +26,8 @@ module gly_chk_ledger
   // latest retire after acceptance: the longest latency (1023 beats) plus the lag
   localparam int RETIRE_BOUND = (1 << LAT_W) / BEATS + RETIRE_LAG + 16;
   localparam int TRACKING = 1;
+  // reads of one sweep pass in the read-eye test
+  localparam int PASS_READS = 8;
 
   int failures = 0;
   int retired = 0;
@@ -178,6 +180,9 @@ module gly_chk_ledger
     $display("%t ERROR: chk_ledger: training request raised with %0d reads outstanding", $time,
              outstanding);
   end
+
+  c_ledger_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) outstanding >= (SLOT_W + 1)'(PASS_READS));
 
   c_ledger_deep :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -244,6 +244,9 @@ module gly_tb
   task automatic finish_test();
     if (test_done) return;
     test_done = 1;
+`ifdef GLY_NETLIST
+    errors += u_chk_carry.failures + u_chk_step.failures;
+`endif
     if (errors == 0) $display("TEST %s PASSED", test_name);
     else $display("TEST %s FAILED (%0d errors)", test_name, errors);
     $finish;
@@ -334,7 +337,14 @@ module gly_tb
 
   `include "gly_fw.svh"
   `include "gly_smoke.svh"
+`ifdef GLY_NETLIST
+  // the test list reads checker counters and internal state of the RTL
+  task automatic run_test(string name);
+    tb_error($sformatf("test %s does not run on the netlist", name));
+  endtask
+`else
   `include "gly_tests.svh"
+`endif
 
   // watchdog
   always @(posedge clk) begin

@@ -13,7 +13,8 @@ single_PARAMS := 1 8 4 4 3
 
 param = $(word $(2),$($(1)_PARAMS))
 
-VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 0
+VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 0 \
+	-F $(ROOT)/dv/coverage/coverage.f
 
 .PHONY: test $(CONFIGS)
 
@@ -32,5 +33,5 @@ $(CONFIGS): %:
 	  -GGROUP_BITS=$(call param,$*,3) -GLEDGER_DEPTH=$(call param,$*,4) \
 	  -GSEED=$(call param,$*,5) $(SOURCES) > $(BUILD)/$*.build.log 2>&1 \
 	  || (tail -20 $(BUILD)/$*.build.log; exit 1)
-	@$(BUILD)/$*/Vtb_gly_cmd > $(BUILD)/$*.log 2>&1; grep -v '^- ' $(BUILD)/$*.log | tail -4
+	@$(BUILD)/$*/Vtb_gly_cmd +verilator+coverage+file+$(BUILD)/$*.dat > $(BUILD)/$*.log 2>&1; grep -v '^- ' $(BUILD)/$*.log | tail -4
 	@grep -q '^PASS' $(BUILD)/$*.log

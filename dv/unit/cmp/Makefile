@@ -12,7 +12,7 @@ params_fine7 := -GRANKS=3 -GGROUPS=4 -GGROUP_BITS=8 -GFINE_W=7
 RTL := $(addprefix $(ROOT)/rtl/,gly_pkg.sv gly_cfg_if.sv gly_ldg_if.sv gly_cres_if.sv \
 	gly_lat_if.sv gly_evt_if.sv gly_popcount16.sv gly_cmp_replay.sv gly_cmp_lat.sv gly_cmp.sv)
 TB := $(ROOT)/dv/unit/cmp/gly_cmp_tb.sv
-DEPS := $(RTL) $(TB) $(ROOT)/dv/unit/cmp/gly_cmp_tests.svh
+DEPS := $(RTL) $(TB) $(ROOT)/dv/unit/cmp/gly_cmp_tests.svh $(wildcard $(ROOT)/dv/coverage/*.f $(ROOT)/dv/coverage/*.vlt)
 
 .PHONY: test $(addprefix run-,$(CONFIGS))
 
@@ -26,12 +26,12 @@ define config_rules
 $(BUILD)/$(1)/gly_cmp_tb: $(DEPS)
 	@mkdir -p $(BUILD)
 	verilator --binary --timing -O2 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-		-I$(ROOT)/dv/unit/cmp $(params_$(1)) --top-module gly_cmp_tb \
+		-F $(ROOT)/dv/coverage/coverage.f -I$(ROOT)/dv/unit/cmp $(params_$(1)) --top-module gly_cmp_tb \
 		-Mdir $(BUILD)/$(1) -o gly_cmp_tb $(RTL) $(TB) >$(BUILD)/$(1).build.log 2>&1 \
 		|| (cat $(BUILD)/$(1).build.log; exit 1)
 
 run-$(1): $(BUILD)/$(1)/gly_cmp_tb
-	$(BUILD)/$(1)/gly_cmp_tb +SEED=$(SEED) > $(BUILD)/$(1).log 2>&1; grep "^TEST\|^cmp:" $(BUILD)/$(1).log
+	$(BUILD)/$(1)/gly_cmp_tb +SEED=$(SEED) +verilator+coverage+file+$(BUILD)/$(1).dat > $(BUILD)/$(1).log 2>&1; grep "^TEST\|^cmp:" $(BUILD)/$(1).log
 endef
 
 $(foreach c,$(CONFIGS),$(eval $(call config_rules,$(c))))

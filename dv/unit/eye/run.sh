@@ -31,7 +31,7 @@ build_one() {
   local suite=$1
   shift
   verilator --binary --timing -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-    -Wno-UNDRIVEN -Wno-SYMRSVDWORD -j "$jobs" -O2 --top-module gly_eye_tb "$@" \
+    -Wno-UNDRIVEN -Wno-SYMRSVDWORD -j "$jobs" -O2 -F "$root/dv/coverage/coverage.f" --top-module gly_eye_tb "$@" \
     --Mdir "$build/$suite" -o sim "${sources[@]}" >"$build/$suite.build.log" 2>&1 ||
     { cat "$build/$suite.build.log"; return 1; }
 }
@@ -52,7 +52,7 @@ passed=0
 failed=0
 for config in "${configs[@]}"; do
   read -r suite _ <<<"$config"
-  "$build/$suite/sim" +suite="$suite" +seed="$seed" >"$build/$suite.log" 2>&1 || true
+  "$build/$suite/sim" +suite="$suite" +seed="$seed" +verilator+coverage+file+"$build/$suite.dat" >"$build/$suite.log" 2>&1 || true
   grep -E '^(PASS|FAIL|ERROR)' "$build/$suite.log" || true
   counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/$suite.log" || echo "0 passed, 1 failed")
   passed=$((passed + $(awk '{print $1}' <<<"$counts")))

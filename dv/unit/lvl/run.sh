@@ -31,12 +31,12 @@ run_one() {
   local suite=$1
   shift
   if ! verilator --binary --timing -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-    -Wno-UNDRIVEN -Wno-SYMRSVDWORD -j "$(((jobs + 3) / 4))" -O2 --top-module gly_lvl_tb "$@" \
+    -Wno-UNDRIVEN -Wno-SYMRSVDWORD -j "$(((jobs + 3) / 4))" -O2 -F "$root/dv/coverage/coverage.f" --top-module gly_lvl_tb "$@" \
     --Mdir "$build/$suite" -o sim "${sources[@]}" >"$build/$suite.build.log" 2>&1; then
     { cat "$build/$suite.build.log"; echo "0 passed, 1 failed"; } >"$build/$suite.log"
     return
   fi
-  "$build/$suite/sim" +suite="$suite" +seed="$seed" >"$build/$suite.log" 2>&1
+  "$build/$suite/sim" +suite="$suite" +seed="$seed" +verilator+coverage+file+"$build/$suite.dat" >"$build/$suite.log" 2>&1
 }
 
 mkdir -p "$build"

@@ -11,6 +11,7 @@ RTL := $(addprefix $(ROOT)/rtl/,gly_pkg.sv gly_cfg_if.sv gly_evt_if.sv gly_code_
 	gly_shw_if.sv gly_job_if.sv gly_cres_if.sv gly_trk_if.sv gly_ram_sp.sv gly_popcount16.sv \
 	gly_trk_fifo.sv gly_trk_vote.sv gly_trk_pi.sv gly_trk_osc.sv gly_trk.sv)
 TB := $(addprefix $(ROOT)/dv/unit/trk/,gly_trk_tb_pkg.sv gly_trk_tb.sv)
+COVERAGE := $(wildcard $(ROOT)/dv/coverage/*.f $(ROOT)/dv/coverage/*.vlt)
 
 .PHONY: test $(addprefix run-,$(CONFIGS))
 
@@ -23,14 +24,14 @@ test:
 	test $$fail -eq 0
 
 define config_rules
-$(BUILD)/$(1)/gly_trk_tb: $(RTL) $(TB)
+$(BUILD)/$(1)/gly_trk_tb: $(RTL) $(TB) $(COVERAGE)
 	@mkdir -p $(BUILD)
 	@verilator --binary --timing -O2 -Wno-fatal -Wno-lint -Wno-style -j 0 \
-		$(params_$(1)) --top-module gly_trk_tb -Mdir $(BUILD)/$(1) -o gly_trk_tb \
+		-F $(ROOT)/dv/coverage/coverage.f $(params_$(1)) --top-module gly_trk_tb -Mdir $(BUILD)/$(1) -o gly_trk_tb \
 		$(RTL) $(TB) >$(BUILD)/$(1).build.log 2>&1 || (tail -30 $(BUILD)/$(1).build.log; exit 1)
 
 run-$(1): $(BUILD)/$(1)/gly_trk_tb
-	@$(BUILD)/$(1)/gly_trk_tb +SEED=$(SEED) > $(BUILD)/$(1).log 2>&1; \
+	@$(BUILD)/$(1)/gly_trk_tb +SEED=$(SEED) +verilator+coverage+file+$(BUILD)/$(1).dat > $(BUILD)/$(1).log 2>&1; \
 	grep -E '^(PASS|FAIL|trk:)' $(BUILD)/$(1).log | sed 's/^/$(1): /'
 	@grep -q '^trk: [0-9]* passed, 0 failed' $(BUILD)/$(1).log
 endef

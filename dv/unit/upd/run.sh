@@ -8,11 +8,11 @@ seed=${2:-1}
 cd "$root"
 mkdir -p "$(dirname "$out")"
 verilator --binary --timing -j "$(nproc)" --x-assign unique --x-initial unique \
-  --top-module gly_upd_tb -Mdir "$out" \
+  -F dv/coverage/coverage.f --top-module gly_upd_tb -Mdir "$out" \
   rtl/gly_pkg.sv rtl/gly_cfg_if.sv rtl/gly_evt_if.sv rtl/gly_code_if.sv rtl/gly_shw_if.sv \
   rtl/gly_win_if.sv rtl/gly_upd_pick.sv rtl/gly_upd.sv \
   dv/unit/upd/gly_upd_bench.sv dv/unit/upd/gly_upd_tb.sv > "$out.log" 2>&1 || {
   cat "$out.log"
   exit 1
 }
-"$out/Vgly_upd_tb" +verilator+rand+reset+2 +verilator+seed+"$seed"
+"$out/Vgly_upd_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+coverage+file+"$out/upd.dat"

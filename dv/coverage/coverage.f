@@ -1,0 +1,3 @@
+--coverage-line
+--coverage-user
+rtl_only.vlt
