@@ -165,7 +165,7 @@ netlist: $(NETLIST)
 	  $(NET)/cells/*.v dv/netlist/gly_net_flops.v $(STDCELL)/empty.v dv/models/fakeram7_256x32.sv \
 	  rtl/gly_pkg.sv $(NETLIST) -f $(DV_F) --top-module gly_tb \
 	  -Mdir $(NET)/tb/obj -o ../gly_tb > $(NET)/tb.build.log 2>&1 || (tail -30 $(NET)/tb.build.log; exit 1)
-	@! grep "PINNOTFOUND" $(NET)/tb.build.log | grep -v "Parameter not found"
+	@! grep "%Warning-PINNOTFOUND" $(NET)/tb.build.log | grep -v "Parameter not found"
 	$(NET)/tb/gly_tb +TEST=smoke +SEED=$(SEED) > $(NET)/smoke.log 2>&1; \
 	grep -q "^TEST smoke PASSED" $(NET)/smoke.log \
 	  && echo "PASS netlist smoke" || (tail -5 $(NET)/smoke.log; echo "FAIL netlist smoke"; exit 1)
