@@ -460,9 +460,10 @@ generate branch that no build elaborates has no point, so it is not counted.
 The target is 90% of the lines and 90% of the branches of the design, taken
 over all units together. The figures are also given per unit and per file.
 An uncovered point is either reached by a test or excluded in
-``dv/coverage/exclusions.tsv``, which gives its file, its lines (a number, a
-range or a text that appears on the line), the kind of point and the reason. An exclusion that matches no point, or an excluded point that a run
-hits, fails the target.
+``dv/coverage/exclusions.tsv``. Each exclusion gives the file, the lines (a
+number, a range or a pattern found on the line), the kind of point with an
+optional arm (``branch:if``) and the reason. An exclusion that matches no
+point, or an excluded point that a run hits, fails the target.
 
 ``make coverage`` also fails when the data of a test or a unit is missing,
 older than a design file or than the start of the last ``make test``, or has
@@ -497,20 +498,22 @@ with the synthesis step of the OpenROAD flow into ``build/netlist`` and runs
 two checks on the netlist.
 
 Icarus simulates the netlist with the platform's cell models (the ``RVT``
-libraries and ``empty.v``) and the fakeram model of the testbench, starting
-from X. Reset is held for 16 clocks with every input at 0 and the
-controller ready. From the last clock of reset and for 64 clocks after it,
-every bit of ``cmd_valid``, ``phyupd_req``, ``pready``, ``pslverr``, ``irq``
-and of the nine code ports must be 0 or 1.
+libraries and ``empty.v``) and the fakeram simulation model, starting from X
+(``dv/netlist/gly_net_reset_tb.sv``). The outputs must still be unknown
+before the first clock edge, which shows that the run starts from X. Reset
+is then held for 16 clocks with every input at 0 and the controller ready.
+From the last clock of reset and for 64 clocks after it, every bit of
+``cmd_valid``, ``phyupd_req``, ``pready``, ``pslverr``, ``irq`` and of the
+nine code ports must be 0 or 1.
 
 The ``smoke`` test then runs on the netlist in the top-level testbench, built
 by Verilator at the same size. Verilator reads no UDP tables, so this build
 takes the combinational cell models without them and a plain model of the
 one flop cell that the netlist uses (``dv/netlist/gly_net_flops.v``). It is
-two-state, so X is checked by the Icarus run only. The window,
-ledger, handshake, progress and cover checkers observe interfaces inside the
-top level and are left out, and ``gly_chk_carry`` and ``gly_chk_step`` are
-bound to the ports in the testbench. The other tests read checker counters or
+two-state, so X is checked by the Icarus run only. The window, ledger,
+handshake, progress and cover checkers observe interfaces inside the top
+level and are left out, and ``gly_chk_carry`` and ``gly_chk_step`` are bound
+to the ports in the testbench. The other tests read checker counters or
 internal state and are not built for the netlist.
 
 Design review cases
