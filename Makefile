@@ -14,6 +14,7 @@ VERILATOR ?= verilator
 # across the jobs it has.
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -O2 --output-groups 16
 LINT_FLAGS := --lint-only -Wall rtl/lint_waivers.vlt
+COV_FLAGS := -F dv/coverage/coverage.f
 
 # tests run at the default size; a test that is listed as a known failure
 # in doc/known_issues.rst runs but does not fail the target
@@ -29,7 +30,7 @@ fine5_G := -GRANKS=2 -GGROUPS=8 -GGROUP_BITS=4 -GFINE_W=5
 fine7_G := -GRANKS=2 -GGROUPS=8 -GGROUP_BITS=4 -GFINE_W=7
 proof_G := -GRANKS=2 -GGROUPS=2 -GGROUP_BITS=4 -GFINE_W=4 -GLEDGER_DEPTH=4
 
-.PHONY: all lint elab test corners coverage formal mutants synth pnr clean
+.PHONY: all lint elab test corners coverage formal mutants synth pnr netlist clean
 all: lint elab test
 
 # lint, every corner of the tested range
@@ -71,12 +72,12 @@ unit:
 
 # top-level testbench
 TB_SRC := $(RTL_SRC) $(shell sed -e 's/\#.*//' -e '/^[-+]/d' $(DV_F) dv/ver.f 2>/dev/null) \
-  $(wildcard dv/tb/*.svh dv/tests/*.svh)
+  $(wildcard dv/tb/*.svh dv/tests/*.svh dv/coverage/*.f dv/coverage/*.vlt)
 
 # build one testbench: binary path, extra options
 define build_tb
 	@mkdir -p $(dir $(1))
-	@$(VERILATOR) --binary $(VFLAGS) -f $(RTL_F) -f $(DV_F) --top-module gly_tb $(2) \
+	@$(VERILATOR) --binary $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(DV_F) --top-module gly_tb $(2) \
 	  -Mdir $(dir $(1))obj -o ../$(notdir $(1)) > $(dir $(1))build.log 2>&1 \
 	  || (tail -40 $(dir $(1))build.log; echo "BUILD FAILED"; exit 1)
 endef
@@ -111,7 +112,8 @@ rand_init = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf %s $(1) | cks
 # run one test: binary, test name
 define run_tb
 	@mkdir -p $(BUILD)/test
-	@$(1) +TEST=$(2) +SEED=$(SEED) $(call rand_init,$(2)) > $(BUILD)/test/$(2).log 2>&1; \
+	@$(1) +TEST=$(2) +SEED=$(SEED) $(call rand_init,$(2)) +verilator+coverage+file+$(BUILD)/test/$(2).dat \
+	  > $(BUILD)/test/$(2).log 2>&1; \
 	grep -q "^TEST $(2) PASSED" $(BUILD)/test/$(2).log && echo "PASS $(2)" \
 	  || (tail -5 $(BUILD)/test/$(2).log; echo "FAIL $(2)"; exit 1)
 endef
@@ -122,9 +124,13 @@ $(addprefix run-,$(CORNER_TESTS)): run-corner_%: $(BUILD)/corner/%/gly_tb
 run-%: $(TB)
 	$(call run_tb,$(TB),$*)
 
+# every run writes its coverage data next to its log, for make coverage
+COV_DATA = find $(BUILD)/test $(BUILD)/unit -name '*.dat' ! -name '*__verFiles.dat'
+
 test: $(TB) corners
+	@mkdir -p $(BUILD)/test $(BUILD)/unit
+	@$(COV_DATA) -delete; touch $(BUILD)/test/coverage.stamp
 	@$(MAKE) -s --no-print-directory unit > $(BUILD)/unit.log 2>&1; cat $(BUILD)/unit.log
-	@mkdir -p $(BUILD)/test
 	@rm -f $(BUILD)/test/*.log
 	@printf '%s\n' $(TESTS) $(CORNER_TESTS) | xargs -P $(JOBS) -I{} sh -c \
 	  '$(MAKE) -s --no-print-directory run-{} > /dev/null 2>&1; true'
@@ -142,7 +148,7 @@ test: $(TB) corners
 	test $$fail -eq 0
 
 coverage:
-	@echo "coverage is not built yet" ; exit 1
+	@python3 scripts/coverage.py --build $(BUILD) --tests "$(TESTS)" --units "$(UNITS)"
 
 formal:
 	$(MAKE) -C dv/formal
@@ -156,10 +162,44 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
+# synthesized netlist at the layout size: outputs known after reset from X in
+# Icarus, then the smoke test in the Verilator testbench, outside the CI
+FLOW_HOME ?= /opt/orfs/flow
+STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NET := $(BUILD)/netlist
+NETLIST := $(NET)/results/asap7/gly_top_small/base/1_2_yosys.v
+
+$(NETLIST): $(RTL_SRC) syn/config.mk syn/constraint.sdc
+	$(MAKE) -C syn netlist BUILD=$(abspath $(NET))
+
+netlist: $(NETLIST)
+	@cells="$(wildcard $(STDCELL)/*RVT*.v)"; test -n "$$cells" -a -f $(STDCELL)/empty.v \
+	  || (echo "missing cell models in $(STDCELL)"; exit 1)
+	iverilog -g2012 -o $(NET)/reset.vvp rtl/gly_pkg.sv $(wildcard $(STDCELL)/*RVT*.v) $(STDCELL)/empty.v \
+	  dv/models/fakeram7_256x32.sv $(NETLIST) dv/netlist/gly_net_reset_tb.sv > $(NET)/reset.build.log 2>&1 \
+	  || (tail -20 $(NET)/reset.build.log; exit 1)
+	vvp -n $(NET)/reset.vvp > $(NET)/reset.log 2>&1
+	@grep "^NETLIST RESET PASSED" $(NET)/reset.log || (grep -m 20 "ERROR\|^NETLIST" $(NET)/reset.log; exit 1)
+	@# Verilator takes no UDP tables, so its cells are the combinational models
+	@# without them and a plain flop model
+	@mkdir -p $(NET)/cells $(NET)/tb
+	@for file in $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(STDCELL)/*RVT*.v)); do \
+	  sed -e '/^primitive/,/^endprimitive/d' $$file > $(NET)/cells/$$(basename $$file); done
+	@# the netlist has no parameters, so the size overrides of the testbench
+	@# are dropped with a warning, and any port that is not found fails
+	$(VERILATOR) --binary $(VFLAGS) -DGLY_NETLIST -Wwarn-PINNOTFOUND $(small_G) \
+	  $(NET)/cells/*.v dv/netlist/gly_net_flops.v $(STDCELL)/empty.v dv/models/fakeram7_256x32.sv \
+	  rtl/gly_pkg.sv $(NETLIST) -f $(DV_F) --top-module gly_tb \
+	  -Mdir $(NET)/tb/obj -o ../gly_tb > $(NET)/tb.build.log 2>&1 || (tail -30 $(NET)/tb.build.log; exit 1)
+	@! grep "%Warning-PINNOTFOUND" $(NET)/tb.build.log | grep -v "Parameter not found"
+	$(NET)/tb/gly_tb +TEST=smoke +SEED=$(SEED) > $(NET)/smoke.log 2>&1; \
+	grep -q "^TEST smoke PASSED" $(NET)/smoke.log \
+	  && echo "PASS netlist smoke" || (tail -5 $(NET)/smoke.log; echo "FAIL netlist smoke"; exit 1)
+
 clean:
 	rm -rf $(BUILD)
 
 # targets that the continuous integration runs, in order
-CI_TARGETS := lint elab formal test mutants
+CI_TARGETS := lint elab formal test coverage mutants
 print-ci-targets:
 	@echo $(CI_TARGETS)
