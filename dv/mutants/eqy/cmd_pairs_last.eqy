@@ -9,6 +9,6 @@ read_slang --allow-toplevel-iface-ports gate/gly_pkg.sv gate/gly_cfg_if.sv gate/
 prep -top gly_cmd
 memory_map
 
-[strategy sat]
-use sat
-depth 5
+[strategy pdr]
+use sby
+engine abc pdr
