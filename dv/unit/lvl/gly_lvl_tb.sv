@@ -931,6 +931,22 @@ module gly_lvl_tb
     randomize_codes();
   endtask
 
+  // an abort with no step since reset has no snapshot to restore
+  task automatic abort_after_reset();
+    int earlier[GROUPS];
+    for (int g = 0; g < GROUPS; g++) earlier[g] = writes[g];
+    got_done = 0;
+    abort_cycle = cycle + 1;
+    wait_done(GROUPS + 12, "an abort after reset");
+    abort_cycle = -1;
+    if (done_status != SST_ABORTED) begin
+      error($sformatf("abort after reset ended with status %0d", done_status));
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      if (writes[g] != earlier[g]) error($sformatf("group %0d written by an abort after reset", g));
+    end
+  endtask
+
   function automatic void add(test_e kind, int round);
     plan_entry_t entry;
     entry.kind  = kind;
@@ -994,7 +1010,10 @@ module gly_lvl_tb
     foreach (plan[i]) begin
       prepare(plan[i].kind, plan[i].round);
       run_step(plan_gate, plan_rank);
-      if (plan[i].kind == T_RESET) recover_reset();
+      if (plan[i].kind == T_RESET) begin
+        recover_reset();
+        abort_after_reset();
+      end
       end_test();
     end
 
