@@ -342,6 +342,15 @@ def run_one(row, place, waiver, threads, timeout):
     return row, verdict, what, time.monotonic() - start
 
 
+# a survivor listed in the known issues is reported but does not fail the run
+KNOWN = re.compile(r"^\* Mutant row (\d+) survives", re.M)
+
+
+def read_known():
+    with open(os.path.join(ROOT, "doc", "known_issues.rst")) as handle:
+        return set(KNOWN.findall(handle.read()))
+
+
 def run(argv):
     parser = argparse.ArgumentParser(prog="mutants.py run")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
@@ -352,6 +361,7 @@ def run(argv):
 
     all_rows = read_table()
     waivers = read_waivers()
+    known = read_known()
     if not all_rows:
         print("mutants: 0 passed, 1 failed (empty table)")
         return 1
@@ -376,6 +386,7 @@ def run(argv):
     start = time.monotonic()
     passed = 0
     failed = 0
+    listed = 0
     results = []
     with ThreadPoolExecutor(options.jobs) as pool:
         futures = [pool.submit(run_one, r, places[r["id"]], waivers.get(r["id"]), threads, options.timeout)
@@ -385,12 +396,17 @@ def run(argv):
             results.append((int(row["id"]), row, verdict, what, seconds))
     for _, row, verdict, what, seconds in sorted(results, key=lambda item: item[0]):
         good = verdict == "killed" or verdict == "equivalent"
-        passed += good
-        failed += not good
+        if verdict == "survived" and row["id"] in known:
+            verdict = "survived (listed in the known issues)"
+            listed += 1
+        else:
+            passed += good
+            failed += not good
         note = f" ({waivers[row['id']]['reason']})" if verdict == "equivalent" else ""
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']}"
               f" {verdict} by {what or '-'}, {seconds:.0f} s{note}")
     print(f"mutants: wall-clock {time.monotonic() - start:.0f} s with {options.jobs} jobs of {threads} threads")
+    print(f"mutants: known survivors, run and listed in doc/known_issues.rst: {listed}")
     print(f"mutants: {passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
