@@ -538,8 +538,8 @@ Settle step
 After the program has run for every enabled rank, the settle step refines the
 read codes of all enabled ranks together with edge votes on the block's own
 reads, and then corrects their write codes from the oscillator. It removes the
-drift that built up while later ranks trained and seeds the rate estimates of
-the tracking loops, so tracking starts from codes at the extrapolated centre.
+drift that built up while later ranks trained and seeds the write loop's
+rate estimates.
 
 A vote is taken on every valid transition as defined in "Valid beats and edge
 samples". Votes are kept per (rank, lane), with the rank of a lane taken from
@@ -614,9 +614,9 @@ the controller's own traffic. For every (rank, lane) the loop keeps a phase
 step per clock, and the active read code ``A0`` at its previous visit. The
 hand-off initialisation sets ``P`` to the active read code times ``2^16``,
 ``R`` to 0 and ``A0`` to the active code, and clears the votes. It runs at the
-start of settle, and at the start of tracking unless a settle step has ended
-since the last ``CTRL.START``, baseline measurement or start of tracking. In
-that case tracking keeps the estimates that settle left.
+start of settle and again at the start of tracking. Settle moves the codes by
+a step per round, and with few votes per round the loop would take those moves
+for drift, so tracking learns its read rate afresh.
 
 Each pass starts ``TRK_CFG.INTERVAL`` clocks after the start of the previous
 one (0 turns the read loop off), or as soon as the previous pass and its

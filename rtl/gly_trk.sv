@@ -60,7 +60,6 @@ module gly_trk
   logic [RANK_W-1:0] pending_rank;
   logic [RANKS-1:0] osc_ranks;
   logic osc_second;
-  logic seeded;
   logic osc_rejected;
   logic reject_q;
   logic [15:0] pass_clock;
@@ -207,8 +206,8 @@ module gly_trk
           pi_init = 1'b1;
         end else if (ctl.track) begin
           next_state = ST_TRACK;
-          pi_start = !seeded;
-          pi_init = !seeded;
+          pi_start = 1'b1;
+          pi_init = 1'b1;
         end
       end
 
@@ -327,7 +326,6 @@ module gly_trk
       mode <= MODE_IDLE;
       pending <= '0;
       osc_second <= 1'b0;
-      seeded <= 1'b0;
       round <= '0;
       settle_ok <= 1'b0;
       drained <= 1'b0;
@@ -371,9 +369,6 @@ module gly_trk
 
       if (settle_done) settle_ok <= settle_result;
 
-      // tracking keeps the estimates of a settle that ended just before it
-      if (settle_done) seeded <= 1'b1;
-      else if (cfg.start || ((state == ST_IDLE) && (ctl.baseline || ctl.track))) seeded <= 1'b0;
 
       if (state != ST_DRAIN) begin
         drained <= 1'b0;
