@@ -362,23 +362,68 @@ Leveling, gate, targets and tracking
        delayed by 64 clocks.
      - Full training within 1,000,000 clocks, the count printed.
    * - ``track_target``, ``track_target_low_jitter``
-     - Read and write centres ramp one step per 4,000 clocks from hand-off for
-       400,000 clocks, grants every 8,000 clocks, controller traffic.
-     - Read error against the true centre and write error against the true
-       write centre within 3 steps, worst error printed per lane.
+     - Full training of both ranks (table, latency, leveling, gate, read eye
+       at 16 Vref points, write eye), settle, then 400,000 clocks in which
+       read and write centres ramp one step per 4,000 clocks, with grants
+       every 8,000 clocks and controller traffic to every rank. Jitter of 3
+       steps, or 1 step in the second test. Read skews lie between -0.75 UI
+       and a limit that leaves every centre 104 steps below the range end, so
+       the alignment rule picks the channel's latency.
+     - Read error against the true centre at the reported latency, and write
+       error against the trained write centre plus the write drift since the
+       rank's oscillator baseline, within 3 steps. Worst error printed per
+       lane and per grant period, windows at most 8,000 clocks apart.
    * - ``track_carry``, ``track_clamp``
      - Drift that carries a code across a UI boundary, and drift past the
        range end.
      - The carry is applied in one write, the clamped code holds at the range
        end with the ``CLAMP`` interrupt and no wrap.
-   * - ``track_settle``, ``track_settle_write``
-     - Read and write drift between a rank's write eye and hand-off.
-     - Codes within target at hand-off.
-   * - ``track_stop``, ``track_reset``, ``track_apb``
-     - Tracking stopped and restarted, reset during tracking, APB result
-       reads during tracking.
-     - No code moves while stopped, clean restart, results unchanged and
-       readable.
+   * - ``track_settle``
+     - Read and write ramps of one step per 4,000 clocks from rank 0's write
+       eye on, paused only during the last rank's write eye, so that settle
+       and tracking run under the ramp. Grants every 8,000 clocks after
+       hand-off.
+     - Codes within the centring target at hand-off. After the first tracking
+       window every read code within one step and every write code within 3
+       steps of the centre ``TRK_PRED.LEAD`` clocks ahead, then the tracking
+       target for 40,000 clocks.
+   * - ``track_settle_write``
+     - Write drift alone between rank 0's write eye and the end of the last
+       rank's read eye.
+     - Codes within the centring target at hand-off, then the tracking target.
+   * - ``track_stop``
+     - Tracking under the ramp with grants every 8,000 clocks, stopped for
+       20,000 clocks while the ramp goes on, then restarted by setting
+       ``CTRL.TRK_EN``.
+     - No code moves and no window while stopped. The restart passes through
+       settle (``STATUS.BUSY``, ``TRK_STATUS`` state 2, a training window,
+       ``PROG_DONE``). After the first tracking window every read code within
+       one step of the centre ``LEAD`` clocks ahead, then the tracking target
+       for 60,000 clocks.
+   * - ``track_osc_bound``
+     - ``OSC_BOUND`` of 1,024 counts and no drift. One oscillator count of
+       rank 0 is replaced by its true value plus 4,096, then a write ramp of
+       one step per 4,000 clocks.
+     - No write code moves, ``TRK_STATUS.OSC_REJECT`` and
+       ``IRQ_STATUS.ITEM_FAIL`` are set (and clear before), then the write
+       ramp is tracked within 3 steps.
+   * - ``track_fair``
+     - ``WINDOW.WIN_LEN`` of 8, written during a stop, then a read ramp of one
+       step per 1,000 clocks with grants every 1,000 clocks for 40 windows.
+     - The error class of every (rank, group) is worked out from the tracking
+       shadow writes and the code ports. Each group of the largest class is
+       applied within ``ceil(D / WIN_LEN)`` windows, ``D`` being the size of
+       that class, and the class holds more groups than the windows take.
+   * - ``track_reset``, ``track_apb``
+     - Reset during tracking, APB result reads during tracking.
+     - Clean rerun, results unchanged and readable.
+
+Every tracking test also checks two ages at each tracking window. A read
+target that the window applies must have been written no more than
+``INTERVAL + RANKS * LANES + 16`` clocks before. The oscillator count in use
+for each rank stands for the middle of its oscillator wait, which must lie no
+more than ``PERIOD`` plus the longest set of one measurement per rank before
+the window opens.
 
 Cover points
 ------------
@@ -443,7 +488,11 @@ Design review cases
      - ``reset_mid_sweep``
    * - R8
      - ``vref_ascending``
+   * - R9
+     - ``track_target``, ``track_settle``, ``track_stop``
+   * - R10
+     - ``track_target`` (count age at every window), ``track_osc_bound``
 
-The leveling, gate, settle and tracking cases (R5, R6, R7, R9 and R10) are
-covered by the tests of the third group. The tracking invariants are checked by ``gly_chk_carry`` and
+The leveling, gate and clamp cases (R5, R6 and R7) are exercised by the tests
+of the third group. The tracking invariants are checked by ``gly_chk_carry`` and
 ``gly_chk_step`` in every test.

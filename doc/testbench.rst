@@ -248,6 +248,9 @@ Field                     Meaning                                    Default
 ``fb_stuck``              feedback held at 0 or 1, -1 for none       -1
 ``osc_base``              oscillator count without drift             2000
 ``osc_per_step``          count change per step of write drift       4.0
+``osc_fault_rank``        rank whose next latched count is replaced  -1 (none)
+``osc_fault_group``       group whose count is replaced              0
+``osc_fault_count``       count latched in its place                 0
 ``strict_rows``           row errors are reported                    0
 ========================  =========================================  ==================
 
@@ -383,7 +386,10 @@ generators of the rank by 16 states. An MRR to any other register returns
 the value on the first lane of every group at burst beats 0 to 7, and random
 bits elsewhere. At the end of a run the oscillator latches
 ``osc_count(rank, group, middle of the run)`` for every group. MR46 and MR47
-return the last latched count.
+return the last latched count. When ``osc_fault_rank`` names the rank, the
+count of ``osc_fault_group`` is replaced by ``osc_fault_count`` in that one
+run, ``osc_fault_rank`` returns to -1 and ``osc_fault_cycle`` holds the clock
+of the latch.
 
 ACT opens a row, PRE closes one bank and PRE with bank 31 and ``col[10]``
 set closes all banks of the rank. With ``strict_rows`` set, an ACT to an open

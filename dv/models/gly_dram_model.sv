@@ -202,6 +202,11 @@ module gly_dram_model
         for (int g = 0; g < GROUPS; g++) begin
           osc_value[r][g] = 16'(chan.osc_count(r, g, (osc_start[r] + osc_done[r]) / 2));
         end
+        if (chan.osc_fault_rank == r) begin
+          osc_value[r][chan.osc_fault_group] = 16'(chan.osc_fault_count);
+          chan.osc_fault_rank = -1;
+          chan.osc_fault_cycle = cycle;
+        end
       end
     end
   endfunction

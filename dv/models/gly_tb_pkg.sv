@@ -147,6 +147,12 @@ package gly_tb_pkg;
     int osc_base[CHAN_RANKS][CHAN_GROUPS];
     real osc_per_step;
 
+    // one latched count replaced by a bad value, rank -1 for none
+    int osc_fault_rank;
+    int osc_fault_group;
+    int osc_fault_count;
+    longint unsigned osc_fault_cycle;
+
     bit strict_rows;
 
     function new(int unsigned channel_seed, int rank_count, int group_count, int bits_per_group,
@@ -176,6 +182,10 @@ package gly_tb_pkg;
       fb_delay = 8;
       fb_noise = 2;
       osc_per_step = 4.0;
+      osc_fault_rank = -1;
+      osc_fault_group = 0;
+      osc_fault_count = 0;
+      osc_fault_cycle = 0;
       strict_rows = 0;
 
       for (int r = 0; r < CHAN_RANKS; r++) begin

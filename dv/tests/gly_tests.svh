@@ -694,11 +694,13 @@
       "track_target_low_jitter": t_track_target(name, 1);
       "track_carry": t_track_carry();
       "track_clamp": t_track_clamp();
-      "track_settle": t_track_settle(name, TRACK_RATE);
-      "track_settle_write": t_track_settle(name, 0.0);
+      "track_settle": t_track_settle(name, TRACK_RATE, 1);
+      "track_settle_write": t_track_settle(name, 0.0, 0);
       "track_stop": t_track_stop();
       "track_reset": t_track_reset();
       "track_apb": t_track_apb();
+      "track_osc_bound": t_track_osc_bound();
+      "track_fair": t_track_fair();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
 

@@ -5,7 +5,11 @@
   localparam int TRACK_SAMPLE = 50;
   localparam int TRACK_OSC_PERIOD = 2000;
   localparam int TRACK_OSC_WAIT = 200;
+  localparam int TRACK_INTERVAL = 1024;
   localparam int TRACK_STOP_BOUND = 20_000;
+  localparam int TRACK_FAIR_WIN_LEN = 8;
+  localparam int TRACK_FAIR_PERIOD = 1000;
+  localparam int TRACK_FAIR_WINDOWS = 40;
 
   // half a grant interval plus half a pass interval, and four UI of oscillator counts
   localparam int TRACK_LEAD = 4500;
@@ -21,8 +25,6 @@
   bit track_sampling = 0;
   int track_samples = 0;
   int track_windows = 0;
-  longint unsigned track_osc_read[RANKS];
-  longint unsigned track_osc_oldest = 0;
   int track_blind_reads = 0;
   int track_own_reads = 0;
   longint unsigned track_window_last = 0;
@@ -32,13 +34,77 @@
   real track_profile_read[$];
   real track_profile_write[$];
   bit track_watch_running = 0;
+  int track_training_windows = 0;
+
+  // ages at tracking windows
+  longint unsigned track_target_written[RANKS][GROUPS];
+  int track_rd_prev[RANKS][LANES];
+  longint unsigned track_count_start[RANKS];
+  longint unsigned track_count_stand[RANKS];
+  longint unsigned track_count_next[RANKS];
+  longint unsigned track_count_from[RANKS];
+  longint unsigned track_set_start = 0;
+  longint track_set_longest = 0;
+  longint track_target_age_limit = 0;
+  longint track_count_age_limit = 0;
+  longint track_target_age_worst = 0;
+  longint track_count_age_worst = 0;
+  longint unsigned track_count_age_when = 0;
+  int track_age_windows = 0;
+  bit track_age_on = 0;
+  int track_age_misses = 0;
+
+  // codes at the end of the first tracking window
+  bit track_first_armed = 0;
+  bit track_first_done = 0;
+  longint unsigned track_first_cycle = 0;
+  real track_first_read[RANKS][LANES];
+  real track_first_write[RANKS][LANES];
+
+  // tracking shadow mirror and application fairness
+  localparam int TRACK_SHADOW_W = RE_COARSE_W + FINE_W + 2;
+  int track_shadow[2][RANKS][LANES];
+  bit track_fair_on = 0;
+  bit track_fair_dirty[RANKS][GROUPS];
+  bit track_fair_touched[RANKS][GROUPS];
+  int track_fair_codes[RANKS][LANES][2];
+  int track_fair_wait[RANKS][GROUPS];
+  int track_fair_class_size[RANKS][GROUPS];
+  int track_fair_top = 0;
+  int track_fair_win_len = 1;
+  int track_fair_worst = 0;
+  int track_fair_windows = 0;
+  int track_fair_dirty_pairs = 0;
+  int track_fair_fewest = -1;
+  int track_fair_misses = 0;
+
+  // references fixed at hand-off
+  int track_latency[RANKS];
+  int track_write_trained[RANKS][LANES];
+  real track_write_base[RANKS];
+  bit track_refs_valid = 0;
+  real track_step_drift[$];
+
+  function automatic real track_read_expected(int rank, int lane);
+    int latency_used;
+    latency_used = track_refs_valid ? track_latency[rank] : chan.latency[rank];
+    return gly_ref_pkg::aligned_centre(chan.true_rd_centre(rank, lane, cycle), chan.latency[rank],
+                                       latency_used, FINE_W);
+  endfunction
+
+  // The write loop sees drift only, so its reference is the trained centre plus
+  // the drift since the rank's oscillator baseline.
+  function automatic real track_write_expected(int rank, int lane);
+    if (!track_refs_valid) return chan.true_wr_centre(rank, lane, cycle);
+    return real'(track_write_trained[rank][lane]) + chan.wr_drift(cycle) - track_write_base[rank];
+  endfunction
 
   function automatic real track_read_error(int rank, int lane);
-    return real'(port_rd(rank, lane)) - chan.true_rd_centre(rank, lane, cycle);
+    return real'(port_rd(rank, lane)) - track_read_expected(rank, lane);
   endfunction
 
   function automatic real track_write_error(int rank, int lane);
-    return real'(port_wr(rank, lane)) - chan.true_wr_centre(rank, lane, cycle);
+    return real'(port_wr(rank, lane)) - track_write_expected(rank, lane);
   endfunction
 
   function automatic void track_clear();
@@ -49,11 +115,9 @@
         track_read_when[r][l] = 0;
         track_write_when[r][l] = 0;
       end
-      track_osc_read[r] = cycle;
     end
     track_samples = 0;
     track_windows = 0;
-    track_osc_oldest = 0;
     track_blind_reads = 0;
     track_own_reads = 0;
     track_window_last = 0;
@@ -110,29 +174,276 @@
     end
   endfunction
 
+  // tracking shadow writes
+  function automatic void track_shadow_write();
+    int rank;
+    int group;
+    rank = int'(dut.shw_trk.rank);
+    group = int'(dut.shw_trk.group);
+    if (rank < RANKS && group < GROUPS && dut.shw_trk.kind == CODE_RD)
+      track_target_written[rank][group] = cycle;
+  endfunction
+
+  // A count stands for the drift in the middle of the oscillator wait and is in
+  // use once its measurement has been compared.
+  function automatic void track_count_command();
+    int rank;
+    longint unsigned done;
+    rank = int'(cmd_rank);
+    if (rank >= RANKS) return;
+    if (cmd_type == CMD_MRW && int'(cmd_mr_addr) == MR_OSC_RUN) track_count_start[rank] = cycle;
+    if (cmd_type != CMD_MRR || int'(cmd_mr_addr) != MR_OSC_MSB) return;
+    track_osc_check(rank);
+    done = cycle + longint'((chan.latency[rank] + BEATS - 1) / BEATS + RETIRE_LAG + 1);
+    if (cycle >= track_count_from[rank]) track_count_stand[rank] = track_count_next[rank];
+    track_count_next[rank] = track_count_start[rank] + longint'(TRACK_OSC_WAIT / 2);
+    track_count_from[rank] = done;
+
+    // longest set while tracking, from rank 0's start to the last rank's end
+    if (!track_age_on || dut.evt.busy) return;
+    if (rank == 0) track_set_start = track_count_start[rank];
+    if (rank == RANKS - 1 && track_set_start != 0 && longint'(done - track_set_start) > track_set_longest)
+      track_set_longest = longint'(done - track_set_start);
+  endfunction
+
+  // read targets applied by the window so far
+  function automatic void track_target_applied();
+    longint age;
+    bit changed;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        changed = 0;
+        for (int b = 0; b < GROUP_BITS; b++) begin
+          if (port_rd(r, g * GROUP_BITS + b) != track_rd_prev[r][g*GROUP_BITS+b]) changed = 1;
+          track_rd_prev[r][g*GROUP_BITS+b] = port_rd(r, g * GROUP_BITS + b);
+        end
+        if (!changed) continue;
+        age = longint'(cycle - track_target_written[r][g]);
+        if (age > track_target_age_worst) track_target_age_worst = age;
+        if (age > track_target_age_limit) begin
+          track_age_misses++;
+          if (track_age_misses <= 8)
+            tb_error($sformatf("tracking window at clock %0d: rank %0d group %0d applied a read target written %0d clocks before, limit %0d",
+                               cycle, r, g, age, track_target_age_limit));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void track_mirror_write();
+    logic [GROUP_BITS*TRACK_SHADOW_W-1:0] values;
+    int kind;
+    int rank;
+    int lane;
+    int code;
+    if (dut.shw_trk.kind == CODE_RD) kind = 0;
+    else if (dut.shw_trk.kind == CODE_WR) kind = 1;
+    else return;
+    rank = int'(dut.shw_trk.rank);
+    values = dut.shw_trk.value;
+    for (int b = 0; b < GROUP_BITS; b++) begin
+      if (!dut.shw_trk.mask[b]) continue;
+      lane = int'(dut.shw_trk.group) * GROUP_BITS + b;
+      code = int'($signed(values[b*TRACK_SHADOW_W+:TRACK_SHADOW_W]));
+      if (code < 0) code = 0;
+      if (code > CODE_TOP) code = CODE_TOP;
+      if (rank < RANKS && lane < LANES) track_shadow[kind][rank][lane] = code;
+    end
+    if (rank < RANKS && int'(dut.shw_trk.group) < GROUPS) track_fair_touched[rank][dut.shw_trk.group] = 1;
+  endfunction
+
+  function automatic void track_mirror_reset();
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        track_shadow[0][r][l] = port_rd(r, l);
+        track_shadow[1][r][l] = port_wr(r, l);
+      end
+      for (int g = 0; g < GROUPS; g++) begin
+        track_fair_wait[r][g] = 0;
+        track_fair_class_size[r][g] = 0;
+      end
+    end
+  endfunction
+
+  function automatic int max_int(int first, int second);
+    return (first > second) ? first : second;
+  endfunction
+
+  // error class of a shadow-to-active distance
+  function automatic int track_class(int distance);
+    if (distance <= 2) return distance;
+    if (distance <= 4) return 3;
+    if (distance <= 8) return 4;
+    if (distance <= 16) return 5;
+    if (distance <= 32) return 6;
+    return 7;
+  endfunction
+
+  // groups of the largest pending class and their codes as a tracking window opens
+  function automatic void track_fair_open();
+    int group_class[RANKS][GROUPS];
+    int top;
+    int distance;
+    top = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        distance = 0;
+        for (int b = 0; b < GROUP_BITS; b++) begin
+          int lane;
+          lane = g * GROUP_BITS + b;
+          track_fair_codes[r][lane][0] = port_rd(r, lane);
+          track_fair_codes[r][lane][1] = port_wr(r, lane);
+          distance = max_int(distance, abs_int(track_shadow[0][r][lane] - port_rd(r, lane)));
+          distance = max_int(distance, abs_int(track_shadow[1][r][lane] - port_wr(r, lane)));
+        end
+        group_class[r][g] = track_class(distance);
+        top = max_int(top, group_class[r][g]);
+      end
+    end
+    track_fair_top = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        track_fair_touched[r][g] = 0;
+        track_fair_dirty[r][g] = (top > 0) && (group_class[r][g] == top);
+        if (track_fair_dirty[r][g]) track_fair_top++;
+      end
+    end
+    track_fair_dirty_pairs += track_fair_top;
+    if (track_fair_fewest < 0 || track_fair_top < track_fair_fewest) track_fair_fewest = track_fair_top;
+  endfunction
+
+  // A group of the largest class that the window passed over waits one more
+  // window. With D groups in that class it must be applied within ceil(D / WIN_LEN).
+  // A group whose shadow was written during the window may have changed class, so
+  // that window does not count for it.
+  function automatic void track_fair_close();
+    bit applied;
+    int bound;
+    track_fair_windows++;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        applied = 0;
+        for (int b = 0; b < GROUP_BITS; b++) begin
+          int lane;
+          lane = g * GROUP_BITS + b;
+          if (track_fair_codes[r][lane][0] != port_rd(r, lane) ||
+              track_fair_codes[r][lane][1] != port_wr(r, lane))
+            applied = 1;
+        end
+        if (applied || !track_fair_dirty[r][g]) begin
+          track_fair_wait[r][g] = 0;
+          track_fair_class_size[r][g] = 0;
+          continue;
+        end
+        if (track_fair_touched[r][g]) continue;
+        track_fair_wait[r][g]++;
+        track_fair_class_size[r][g] = max_int(track_fair_class_size[r][g], track_fair_top);
+        bound = (track_fair_class_size[r][g] + track_fair_win_len - 1) / track_fair_win_len;
+        if (track_fair_wait[r][g] > track_fair_worst) track_fair_worst = track_fair_wait[r][g];
+        if (track_fair_wait[r][g] >= bound) begin
+          track_fair_misses++;
+          if (track_fair_misses <= 8)
+            tb_error($sformatf("tracking window at clock %0d: rank %0d group %0d of the largest class passed over in %0d windows, %0d groups in the class, WIN_LEN %0d",
+                               cycle, r, g, track_fair_wait[r][g], track_fair_class_size[r][g],
+                               track_fair_win_len));
+        end
+      end
+    end
+  endfunction
+
+  // Ages when a tracking window opens. The count limit needs the length of a set,
+  // so the oldest count is judged when tracking stops.
+  function automatic void track_age_check();
+    longint age;
+    longint unsigned stand;
+    track_age_windows++;
+    track_target_age_limit = longint'(TRACK_INTERVAL + RANKS * LANES + 16);
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) track_rd_prev[r][l] = port_rd(r, l);
+      stand = (cycle >= track_count_from[r]) ? track_count_next[r] : track_count_stand[r];
+      age = longint'(cycle - stand);
+      if (age > track_count_age_worst) begin
+        track_count_age_worst = age;
+        track_count_age_when = cycle;
+      end
+    end
+  endfunction
+
+  function automatic void track_age_verdict(string what);
+    if (!track_age_on) return;
+    track_count_age_limit = longint'(TRACK_OSC_PERIOD) + track_set_longest;
+    if (track_age_windows == 0) tb_error($sformatf("%s: no tracking window to check ages at", what));
+    if (track_count_age_worst > track_count_age_limit)
+      tb_error($sformatf("%s: the window at clock %0d used an oscillator count %0d clocks old, limit %0d (PERIOD and the longest set)",
+                         what, track_count_age_when, track_count_age_worst, track_count_age_limit));
+  endfunction
+
+  function automatic string track_age_text();
+    return $sformatf("%0d windows with oldest count %0d clocks (limit %0d, longest set %0d) and oldest applied read target %0d clocks (limit %0d), %0d over",
+                     track_age_windows, track_count_age_worst, track_count_age_limit,
+                     track_set_longest, track_target_age_worst, track_target_age_limit,
+                     track_age_misses);
+  endfunction
+
+  // Targets lead the centre by TRK_PRED.LEAD clocks of drift, so the first window
+  // is judged against the channel's centre that far ahead.
+  function automatic void track_first_window();
+    real read_lead;
+    real write_lead;
+    track_first_armed = 0;
+    track_first_done = 1;
+    track_first_cycle = cycle;
+    read_lead = chan.rd_drift(cycle + TRACK_LEAD) - chan.rd_drift(cycle);
+    write_lead = chan.wr_drift(cycle + TRACK_LEAD) - chan.wr_drift(cycle);
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        track_first_read[r][l] = track_read_error(r, l) - read_lead;
+        track_first_write[r][l] = track_write_error(r, l) - write_lead;
+      end
+    end
+  endfunction
+
   // tracking monitor
   task automatic track_watch();
     bit window_q;
+    bit tracking_q;
+    bit busy_q;
     window_q = 0;
+    tracking_q = 0;
+    busy_q = 0;
     forever begin
       @(posedge clk);
       if (!rst_n) begin
         window_q = 0;
+        busy_q = 0;
         continue;
       end
-      if (cmd_valid && cmd_ready && cmd_type == CMD_MRR && int'(cmd_mr_addr) == MR_OSC_MSB &&
-          int'(cmd_rank) < RANKS) begin
-        track_osc_read[int'(cmd_rank)] = cycle;
-        track_osc_check(int'(cmd_rank));
+      if (dut.evt.busy && !busy_q) track_step_drift.delete();
+      if (dut.evt.step_end) track_step_drift.push_back(chan.wr_drift(cycle));
+      busy_q = dut.evt.busy;
+      if (window_q && tracking_q && track_age_on) track_target_applied();
+      if (dut.shw_trk.valid && dut.shw_trk.ready) begin
+        track_shadow_write();
+        track_mirror_write();
       end
+      if (window_q && !(phyupd_req && phyupd_ack) && tracking_q) begin
+        if (track_first_armed) track_first_window();
+        if (track_fair_on) track_fair_close();
+      end
+      if (phyupd_req && phyupd_ack && !window_q) begin
+        tracking_q = (phyupd_type == 2'd1);
+        if (phyupd_type == 2'd0) track_training_windows++;
+        if (tracking_q && track_fair_on) track_fair_open();
+      end
+      if (phyupd_req && phyupd_ack && !window_q && phyupd_type == 2'd1 && track_age_on)
+        track_age_check();
+      if (cmd_valid && cmd_ready) track_count_command();
       if (track_sampling && phyupd_req && phyupd_ack && !window_q && phyupd_type == 2'd1) begin
         track_windows++;
         if (track_window_first == 0) track_window_first = cycle - track_sample_start;
         if (track_window_last != 0 && cycle - track_window_last > track_window_gap)
           track_window_gap = cycle - track_window_last;
         track_window_last = cycle;
-        for (int r = 0; r < RANKS; r++)
-          if (cycle - track_osc_read[r] > track_osc_oldest) track_osc_oldest = cycle - track_osc_read[r];
       end
       window_q = phyupd_req && phyupd_ack;
       if (track_sampling && mem_cmd.valid && !mem_cmd.injected && mem_cmd.kind == CMD_RD)
@@ -199,21 +510,56 @@
   endfunction
 
   // Mirror skews that leave no room above the centre, so the ramp never carries a
-  // trained centre past the range end.
-  function automatic void track_channel(int headroom, int jitter);
+  // trained centre past the range end. With a latency step the read skews are also
+  // folded up from the bottom of the range, because lanes low in the range make the
+  // alignment rule pick a beat early and every centre then lands a UI higher.
+  function automatic void track_channel(int headroom, int jitter, bit latency_step = 0);
     int limit;
+    int bottom;
     chan.randomize_target(1.5, 3.0, 0.35, 0.6, jitter);
     chan.fb_noise = chan.jitter;
     limit = CODE_TOP - chan.centre - headroom;
+    bottom = -(3 * UNIT / 4);
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) begin
         if (chan.rd_skew[r][l] > limit) chan.rd_skew[r][l] = -chan.rd_skew[r][l];
         if (chan.wr_skew[r][l] > limit) chan.wr_skew[r][l] = -chan.wr_skew[r][l];
+        if (latency_step && chan.rd_skew[r][l] < bottom)
+          chan.rd_skew[r][l] = bottom + (bottom - chan.rd_skew[r][l]) % (limit - bottom + 1);
       end
     end
   endfunction
 
-  task automatic track_params(int kp_shift = 6, int ki_shift = 14, int interval = 1024,
+  // The alignment rule must pick the channel's own latency, or the headroom is lost.
+  task automatic track_expect_latency(string what);
+    gly_ref_pkg::arrival_t sure[];
+    gly_ref_pkg::arrival_t maybe[];
+    bit ok;
+    int predicted_sure;
+    int predicted_maybe;
+    for (int r = 0; r < RANKS; r++) begin
+      sure = new[LANES];
+      maybe = new[LANES];
+      for (int l = 0; l < LANES; l++) begin
+        real width;
+        width = chan.rd_width(r, l, port_vref(r, l / GROUP_BITS));
+        sure[l] = gly_ref_pkg::arrival_predict(chan.true_rd_centre(r, l, cycle), width, chan.jitter,
+                                               chan.latency[r], ver_cfg.lat_lo, ver_cfg.lat_hi,
+                                               FINE_W, 1);
+        maybe[l] = gly_ref_pkg::arrival_predict(chan.true_rd_centre(r, l, cycle), width,
+                                                chan.jitter, chan.latency[r], ver_cfg.lat_lo,
+                                                ver_cfg.lat_hi, FINE_W, 0);
+      end
+      predicted_sure = gly_ref_pkg::latency_choice(sure, ver_cfg.lat_lo, ver_cfg.lat_hi, FINE_W, ok);
+      predicted_maybe = gly_ref_pkg::latency_choice(maybe, ver_cfg.lat_lo, ver_cfg.lat_hi, FINE_W,
+                                                    ok);
+      if (predicted_sure != chan.latency[r] || predicted_maybe != chan.latency[r])
+        tb_error($sformatf("%s: rank %0d channel latency %0d, the alignment rule gives %0d or %0d",
+                           what, r, chan.latency[r], predicted_sure, predicted_maybe));
+    end
+  endtask
+
+  task automatic track_params(int kp_shift = 6, int ki_shift = 14, int interval = TRACK_INTERVAL,
                               int rounds = 16);
     ver_write(REG_TRK_CFG, {16'(interval), 8'h0, 4'(ki_shift), 4'(kp_shift)});
     ver_write(REG_TRK_PRED, {16'(TRACK_OSC_BOUND), 16'(TRACK_LEAD)});
@@ -252,9 +598,38 @@
     ver_write(REG_CTRL, {20'h0, rank_en, 3'b0, settle, track, 2'b00, start});
   endtask
 
+  // latencies and trained write centres at hand-off
+  task automatic track_handoff_refs(string what, int entries);
+    bit [31:0] word;
+    int left;
+    int right;
+    int centre;
+    int status;
+    int index;
+    for (int r = 0; r < RANKS; r++) begin
+      ver_read(REG_LATENCY + 16'(4 * r), word);
+      track_latency[r] = int'(word[9:0]);
+      for (int l = 0; l < LANES; l++) begin
+        ver_result(r, 1, l, left, right, centre, status);
+        track_write_trained[r][l] = centre;
+        if (status != gly_ref_pkg::RES_CENTRED)
+          tb_error($sformatf("%s: rank %0d lane %0d write result status %0d", what, r, l, status));
+      end
+      index = r * entries + entries - 1;
+      if (index < track_step_drift.size()) begin
+        track_write_base[r] = track_step_drift[index];
+      end else begin
+        track_write_base[r] = chan.wr_drift(cycle);
+        tb_error($sformatf("%s: %0d step ends seen, rank %0d write eye missing", what,
+                           track_step_drift.size(), r));
+      end
+    end
+    track_refs_valid = 1;
+    track_age_on = 1;
+  endtask
+
   task automatic track_train(string what, output longint clocks);
     gly_step_list_t steps;
-    bit [31:0] word;
     steps = '{STEP_TABLE, STEP_READ_EYE, STEP_WRITE_EYE};
     ver_program(steps);
     ver_load_cfg();
@@ -265,6 +640,28 @@
     ver_wait_idle(RUN_LIMIT, clocks);
     for (int e = 0; e < 3; e++) level_expect_all(e, SST_OK, what);
     track_expect_handoff(what);
+    track_handoff_refs(what, 3);
+  endtask
+
+  // every step on every rank, then settle and hand-off
+  task automatic track_train_full(string what, output longint clocks);
+    target_program(4, 3);
+    track_params();
+    ver_load_cfg();
+    track_expect_latency(what);
+    ver_snapshot_codes();
+    ver_write(REG_IRQ_STATUS, 32'h1FF);
+    track_ctrl(ALL_RANKS, 1, 1, 1);
+    run_start_cycle = cycle;
+    ver_wait_idle(RUN_LIMIT, clocks);
+    for (int e = 0; e < 6; e++) level_expect_all(e, SST_OK, what);
+    track_expect_handoff(what);
+    track_handoff_refs(what, 6);
+    for (int r = 0; r < RANKS; r++) begin
+      if (track_latency[r] != chan.latency[r])
+        tb_error($sformatf("%s: rank %0d LATENCY %0d, channel %0d", what, r, track_latency[r],
+                           chan.latency[r]));
+    end
   endtask
 
   // Own traffic gives about 0.04 reads per clock per rank. A periodic drain starts
@@ -301,6 +698,7 @@
       end
     end while (word[1]);
     clocks = longint'(cycle - start);
+    track_age_verdict(what);
   endtask
 
   task automatic t_track_target(string name, int jitter);
@@ -311,14 +709,14 @@
     real read_rate;
     real handoff_read;
     real handoff_write;
+    real channel_write;
     int over;
 
-    track_channel(TRACK_CLOCKS / 4000 + 4, jitter);
-    max_cycles = 3_000_000;
+    track_channel(TRACK_CLOCKS / 4000 + 4, jitter, 1);
+    max_cycles = 4_000_000;
     ver_backpressure();
-    track_setup();
     track_start_watch();
-    track_train(name, clocks);
+    track_train_full(name, clocks);
     void'(track_check_now(name, CODE_TOP, CODE_TOP, handoff_read, handoff_write));
 
     track_controller(TRACK_GRANT_PERIOD);
@@ -329,21 +727,23 @@
     track_sampling = 0;
 
     track_report(name, TRACK_TOLERANCE, read_worst, write_worst, over);
+    channel_write = 0.0;
+    for (int r = 0; r < RANKS; r++)
+      for (int l = 0; l < LANES; l++)
+        channel_write = worse(channel_write, real'(port_wr(r, l)) - chan.true_wr_centre(r, l, cycle));
     if (track_windows < TRACK_CLOCKS / TRACK_GRANT_PERIOD / 2)
       tb_error($sformatf("%s: only %0d tracking windows", name, track_windows));
     if (track_window_gap > longint'(TRACK_GRANT_PERIOD))
       tb_error($sformatf("%s: tracking windows %0d clocks apart, the ramp outruns two steps per window",
                          name, track_window_gap));
-    if (track_osc_oldest > longint'(TRACK_OSC_PERIOD) + 512)
-      tb_error($sformatf("%s: a tracking window came %0d clocks after the last oscillator read", name,
-                         track_osc_oldest));
     read_rate = real'(track_own_reads) / real'(TRACK_CLOCKS) / real'(RANKS);
     track_profile(name);
     track_stop(name, stop_clocks);
-    ver_note = $sformatf("jitter %0d, %0d clocks of ramp, worst read error %0.2f, worst write error %0.2f (limit %0d), %0d lanes over, at hand-off %0.2f and %0.2f, %0d windows at most %0d clocks apart, the first %0d clocks after hand-off, oldest count %0d clocks, %0.3f controller reads per clock per rank, training %0d clocks, stop %0d clocks",
+    ver_note = $sformatf("jitter %0d, %0d clocks of ramp, worst read error %0.2f, worst write error %0.2f against the trained centre and drift (limit %0d), %0d lanes over, write %0.2f against the channel at the end, at hand-off %0.2f and %0.2f, %0d windows at most %0d clocks apart, the first %0d clocks after hand-off, %s, %0.3f controller reads per clock per rank, training %0d clocks, stop %0d clocks",
                          jitter, TRACK_CLOCKS, read_worst, write_worst, TRACK_TOLERANCE, over,
-                         handoff_read, handoff_write, track_windows, track_window_gap,
-                         track_window_first, track_osc_oldest, read_rate, clocks, stop_clocks);
+                         channel_write, handoff_read, handoff_write, track_windows,
+                         track_window_gap, track_window_first, track_age_text(), read_rate, clocks,
+                         stop_clocks);
   endtask
 
   // centres next to UI boundaries
@@ -485,22 +885,54 @@
     return misses;
   endfunction
 
-  // Drift runs from rank 0's write eye to the last rank's write eye, so only
-  // settle can remove it before hand-off.
-  task automatic t_track_settle(string name, real read_rate);
+  // Worst first-window errors. Read codes are held to one step of the true centre,
+  // which a lane needs to keep up with the ramp, and write codes to the target.
+  function automatic int track_first_check(string what, output real read_worst,
+                                           output real write_worst);
+    int misses;
+    misses = 0;
+    read_worst = 0.0;
+    write_worst = 0.0;
+    if (!track_first_done) begin
+      tb_error($sformatf("%s: no tracking window ended", what));
+      return 1;
+    end
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        read_worst = worse(read_worst, track_first_read[r][l]);
+        write_worst = worse(write_worst, track_first_write[r][l]);
+        if (real_abs(track_first_read[r][l]) > 1.0 ||
+            real_abs(track_first_write[r][l]) > real'(TRACK_TOLERANCE)) begin
+          misses++;
+          tb_error($sformatf("%s rank %0d lane %0d: read error %0.2f, write error %0.2f after the first tracking window at clock %0d",
+                             what, r, l, track_first_read[r][l], track_first_write[r][l],
+                             track_first_cycle));
+        end
+      end
+    end
+    return misses;
+  endfunction
+
+  // Drift runs from rank 0's write eye to the end of the last rank's read eye, so
+  // only settle can remove what builds up while the later ranks train. With through
+  // set the ramp resumes after the last write eye and runs on into tracking.
+  task automatic t_track_settle(string name, real read_rate, bit through);
     gly_step_list_t steps;
     longint clocks;
     longint stop_clocks;
     real drifted;
     real settled_read;
     real settled_write;
+    real first_read;
+    real first_write;
     real tracked_read;
     real tracked_write;
     int misses;
+    int first_misses;
     int over;
     int blind;
 
-    track_channel(40, 3);
+    track_channel(through ? 60 : 40, 3);
     ver_backpressure();
     track_setup(.rounds(32));
     track_start_watch();
@@ -509,6 +941,7 @@
     ver_load_cfg();
     ver_snapshot_codes();
     ver_write(REG_IRQ_STATUS, 32'h1FF);
+    track_first_armed = through;
     track_ctrl(ALL_RANKS, 1, 1, 1);
     run_start_cycle = cycle;
 
@@ -516,73 +949,108 @@
     track_ramp(read_rate, TRACK_RATE);
     while (ver_step_end_cycles.size() < 3 * RANKS - 1) @(posedge clk);
     chan.drift_stop = cycle;
-    drifted = chan.wr_drift(cycle);
+
+    // The ramp pauses for the last write eye, whose reads would leave their eyes,
+    // and goes on through settle.
+    if (through) begin
+      while (ver_step_end_cycles.size() < 3 * RANKS) @(posedge clk);
+      chan.drift_start = cycle - chan.drift_clocks(cycle);
+      chan.drift_stop = '1;
+    end
     ver_wait_idle(RUN_LIMIT, clocks);
+    drifted = chan.wr_drift(cycle);
+    if (through) track_controller(TRACK_GRANT_PERIOD);
     for (int e = 0; e < 3; e++) level_expect_all(e, SST_OK, name);
     track_expect_handoff(name);
-
+    track_handoff_refs(name, 3);
     misses = track_check_now($sformatf("%s at hand-off", name), READ_TOLERANCE, WRITE_TOLERANCE,
                              settled_read, settled_write);
     blind = track_blind_reads;
 
-    track_controller(0);
+    track_controller(through ? TRACK_GRANT_PERIOD : 0);
     track_clear();
     track_sampling = 1;
     wait_clocks(40_000);
     track_sampling = 0;
+    first_misses = through ? track_first_check(name, first_read, first_write) : 0;
     track_report(name, TRACK_TOLERANCE, tracked_read, tracked_write, over);
     track_stop(name, stop_clocks);
-    ver_note = $sformatf("%0.1f steps of write drift and %0.1f of read drift before hand-off, at hand-off worst read %0.2f write %0.2f (%0d misses), then worst read %0.2f write %0.2f, %0d oscillator counts read through a lane outside its eye",
+    ver_note = $sformatf("%0.1f steps of write drift and %0.1f of read drift before hand-off, at hand-off worst read %0.2f write %0.2f (%0d misses), %s then worst read %0.2f write %0.2f, %0d oscillator counts read through a lane outside its eye",
                          drifted, chan.rd_drift(cycle), settled_read, settled_write, misses,
+                         through ? $sformatf("after the first tracking window read %0.2f write %0.2f (%0d lanes off),",
+                                             first_read, first_write, first_misses) : "",
                          tracked_read, tracked_write, blind);
   endtask
 
-  // resume with an empty program
-  task automatic track_resume(string what);
-    gly_step_list_t steps;
-    longint clocks;
+  // Setting TRK_EN again restarts tracking through settle, under training rules,
+  // which STATUS and TRK_STATUS show while the restart is polled.
+  task automatic track_restart(string what, output bit settle_seen, output longint clocks);
     bit [31:0] word;
-    steps = '{};
-    ver_program(steps);
+    bit [31:0] state;
+    bit busy_seen;
+    longint unsigned start;
+    int training_windows;
     ver_write(REG_IRQ_STATUS, 32'h1FF);
-    track_ctrl(ALL_RANKS, 1, 1, 1);
-    run_start_cycle = cycle;
-    ver_wait_idle(RUN_LIMIT, clocks);
-    ver_read(REG_STATUS, word);
-    if (!word[1]) tb_error($sformatf("%s: STATUS 0x%08h, tracking did not resume", what, word));
+    track_first_done = 0;
+    track_first_armed = 1;
+    training_windows = track_training_windows;
+    start = cycle;
+    track_ctrl(ALL_RANKS, 1, 1, 0);
+    settle_seen = 0;
+    busy_seen = 0;
+    do begin
+      ver_read(REG_TRK_STATUS, state);
+      if (state[1:0] == 2'd2) settle_seen = 1;
+      ver_read(REG_STATUS, word);
+      if (word[0]) busy_seen = 1;
+      if (cycle - start > longint'(RUN_LIMIT)) begin
+        tb_error($sformatf("%s: STATUS 0x%08h %0d clocks after the restart", what, word, RUN_LIMIT));
+        break;
+      end
+    end while (word[0] || !word[1] || state[1:0] != 2'd3);
+    clocks = longint'(cycle - start);
+    if (!settle_seen || !busy_seen)
+      tb_error($sformatf("%s: the restart did not pass through settle (TRK_STATUS state 2 %0s, STATUS.BUSY %0s)",
+                         what, settle_seen ? "seen" : "not seen", busy_seen ? "seen" : "not seen"));
+    if (track_training_windows == training_windows)
+      tb_error($sformatf("%s: no training window during the restart", what));
     ver_expect_irq(0, 1, $sformatf("%s PROG_DONE", what));
+    ver_expect_irq(1, 0, $sformatf("%s settle ITEM_FAIL", what));
   endtask
 
   task automatic t_track_stop();
     longint clocks;
     longint stop_clocks;
-    longint unsigned stopped_at;
+    longint restart_clocks;
     real read_worst;
     real write_worst;
+    real first_read;
+    real first_write;
     real resumed_read;
     real resumed_write;
     int over;
+    int first_misses;
     int frozen_rd[RANKS][LANES];
     int frozen_wr[RANKS][LANES];
     int moved;
     int windows;
+    bit settle_seen;
 
     track_channel(40, 1);
     ver_backpressure();
     track_setup();
     track_start_watch();
     track_train("track_stop", clocks);
-    track_controller(2000);
-    track_ramp(1.0 / 4000.0, 1.0 / 4000.0);
+    track_controller(TRACK_GRANT_PERIOD);
+    track_ramp(TRACK_RATE, TRACK_RATE);
     track_clear();
     track_sampling = 1;
-    wait_clocks(30_000);
+    wait_clocks(40_000);
     track_sampling = 0;
     track_report("track_stop before", TRACK_TOLERANCE, read_worst, write_worst, over);
 
-    // codes frozen while stopped
+    // codes frozen while stopped under the ramp
     track_stop("track_stop", stop_clocks);
-    stopped_at = cycle;
     if (phyupd_req && phyupd_type == 2'd1) tb_error("track_stop: tracking request up after the stop");
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) begin
@@ -593,7 +1061,7 @@
     windows = ctrl.grants;
     ctrl.grant_period = 0;
     ctrl.grant_lead = 0;
-    wait_clocks(20_000);
+    wait_clocks(TRACK_STOP_BOUND);
     moved = 0;
     for (int r = 0; r < RANKS; r++)
       for (int l = 0; l < LANES; l++)
@@ -602,17 +1070,132 @@
     if (ctrl.grants != windows)
       tb_error($sformatf("track_stop: %0d windows after tracking stopped", ctrl.grants - windows));
 
-    // resume and settle
-    track_resume("track_stop");
-    track_controller(2000);
+    // restart through settle, then the target
+    track_restart("track_stop", settle_seen, restart_clocks);
+    track_controller(TRACK_GRANT_PERIOD);
     track_clear();
     track_sampling = 1;
-    wait_clocks(30_000);
+    wait_clocks(60_000);
     track_sampling = 0;
+    first_misses = track_first_check("track_stop restart", first_read, first_write);
     track_report("track_stop after", TRACK_TOLERANCE, resumed_read, resumed_write, over);
     track_stop("track_stop again", stop_clocks);
-    ver_note = $sformatf("stopped %0d clocks after TRK_EN cleared, %0d lanes moved while stopped, worst before read %0.2f write %0.2f, after resume read %0.2f write %0.2f",
-                         stop_clocks, moved, read_worst, write_worst, resumed_read, resumed_write);
+    ver_note = $sformatf("worst before the stop read %0.2f write %0.2f, %0d lanes moved in %0d stopped clocks, restart with settle %0s in %0d clocks, after the first window read %0.2f write %0.2f (%0d lanes off), then read %0.2f write %0.2f, %s",
+                         read_worst, write_worst, moved, TRACK_STOP_BOUND,
+                         settle_seen ? "seen" : "not seen", restart_clocks, first_read,
+                         first_write, first_misses, resumed_read, resumed_write, track_age_text());
+  endtask
+
+  // One implausible oscillator count on one group. The count must be dropped
+  // and reported, and no write code may move by it.
+  task automatic t_track_osc_bound();
+    longint clocks;
+    longint stop_clocks;
+    longint unsigned waited;
+    bit [31:0] word;
+    real read_worst;
+    real write_worst;
+    int group;
+    int bad_count;
+    int frozen_wr[RANKS][LANES];
+    int moved;
+    int over;
+
+    track_channel(40, 1);
+    ver_backpressure();
+    track_setup();
+    track_start_watch();
+    track_train("track_osc_bound", clocks);
+    track_controller(TRACK_OSC_PERIOD);
+    track_age_on = 1;
+    wait_clocks(4 * TRACK_OSC_PERIOD);
+    ver_read(REG_TRK_STATUS, word);
+    if (word[3]) tb_error($sformatf("track_osc_bound: TRK_STATUS 0x%08h, OSC_REJECT before the bad count", word));
+    ver_write(REG_IRQ_STATUS, 32'h1FF);
+
+    // bad count, no drift, so every good count leaves the write codes alone
+    group = GROUPS / 2 + 1;
+    bad_count = chan.osc_count(0, group, cycle) + 4 * TRACK_OSC_BOUND;
+    for (int r = 0; r < RANKS; r++)
+      for (int l = 0; l < LANES; l++) frozen_wr[r][l] = port_wr(r, l);
+    chan.osc_fault_group = group;
+    chan.osc_fault_count = bad_count;
+    chan.osc_fault_rank = 0;
+    waited = 0;
+    while (chan.osc_fault_rank >= 0 && waited < longint'(4 * TRACK_OSC_PERIOD)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (chan.osc_fault_rank >= 0) tb_error("track_osc_bound: the bad count was never latched");
+    wait_clocks(4 * TRACK_OSC_PERIOD);
+    moved = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (port_wr(r, l) != frozen_wr[r][l]) begin
+          moved++;
+          tb_error($sformatf("track_osc_bound: rank %0d lane %0d write code %0d moved to %0d after the bad count",
+                             r, l, frozen_wr[r][l], port_wr(r, l)));
+        end
+      end
+    end
+    ver_read(REG_TRK_STATUS, word);
+    if (!word[3]) tb_error($sformatf("track_osc_bound: TRK_STATUS 0x%08h, OSC_REJECT clear", word));
+    ver_expect_irq(1, 1, "track_osc_bound ITEM_FAIL");
+
+    // good counts are still followed
+    track_ramp(0.0, TRACK_RATE);
+    track_clear();
+    track_sampling = 1;
+    wait_clocks(24_000);
+    track_sampling = 0;
+    track_report("track_osc_bound", TRACK_TOLERANCE, read_worst, write_worst, over);
+    track_stop("track_osc_bound", stop_clocks);
+    ver_note = $sformatf("count %0d on rank 0 group %0d latched at clock %0d, %0d write codes moved, report 0x%08h, then under a write ramp worst read %0.2f write %0.2f, %s",
+                         bad_count, group, chan.osc_fault_cycle, moved, word, read_worst,
+                         write_worst, track_age_text());
+  endtask
+
+  // A steep read ramp keeps most groups pending in one class while a short window
+  // takes only some of them.
+  task automatic t_track_fair();
+    longint clocks;
+    longint stop_clocks;
+    longint restart_clocks;
+    bit [31:0] word;
+    bit settle_seen;
+
+    track_channel(80, 1);
+    ver_backpressure();
+    track_setup();
+    track_start_watch();
+    track_train("track_fair", clocks);
+
+    // Short windows need a stop, because configuration is locked while tracking.
+    // The stop comes before any tracking window, so ages are judged after the restart.
+    track_age_on = 0;
+    track_stop("track_fair", stop_clocks);
+    ver_read(REG_WINDOW, word);
+    word[9:0] = 10'(TRACK_FAIR_WIN_LEN);
+    ver_write(REG_WINDOW, word);
+    track_restart("track_fair", settle_seen, restart_clocks);
+    track_age_on = 1;
+
+    track_controller(TRACK_FAIR_PERIOD);
+    track_ramp(1.0 / real'(TRACK_FAIR_PERIOD), 0.0);
+    track_mirror_reset();
+    track_fair_win_len = TRACK_FAIR_WIN_LEN;
+    track_fair_on = 1;
+    wait_clocks(TRACK_FAIR_WINDOWS * TRACK_FAIR_PERIOD);
+    track_fair_on = 0;
+    if (track_fair_windows < TRACK_FAIR_WINDOWS / 2)
+      tb_error($sformatf("track_fair: only %0d tracking windows", track_fair_windows));
+    if (track_fair_dirty_pairs <= track_fair_windows * TRACK_FAIR_WIN_LEN)
+      tb_error($sformatf("track_fair: %0d groups of the largest class over %0d windows, no more than the windows can take",
+                         track_fair_dirty_pairs, track_fair_windows));
+    track_stop("track_fair again", stop_clocks);
+    ver_note = $sformatf("WIN_LEN %0d, %0d tracking windows, %0d groups of the largest class at their openings (at least %0d), longest wait %0d windows, %0d over the bound, restart in %0d clocks",
+                         TRACK_FAIR_WIN_LEN, track_fair_windows, track_fair_dirty_pairs,
+                         track_fair_fewest, track_fair_worst, track_fair_misses, restart_clocks);
   endtask
 
   function automatic int track_reset_codes();
