@@ -783,6 +783,8 @@
       "track_stop": t_track_stop();
       "track_reset": t_track_reset();
       "track_apb": t_track_apb();
+      "track_osc_bound": t_track_osc_bound();
+      "track_fair": t_track_fair();
       default: ran = 0;
     endcase
     test_class_end(ran);
