@@ -59,7 +59,7 @@ the top-level test list (``make test``) unless a make target is named.
      - A rising edge counts only with a programmed number of stable 0
        positions before it and stable 1 positions after it, nearest the coarse
        centre.
-     - ``level_flyby``, ``level_no_feedback``
+     - ``level_flyby``, ``level_no_feedback``, ``level_stable_min``
    * - R7
      - Gate beat search at one fixed phase sits on the DQS edges.
      - high
@@ -72,15 +72,18 @@ the top-level test list (``make test``) unless a make target is named.
      - medium
      - The nominal point is swept in full first and the other points are
        visited walking outward from it.
-     - ``vref_ascending``
+     - ``vref_ascending``, ``vref_closed_nominal``
    * - R9
      - Tracking has no headroom, so a lag at hand-off or in a window is never
        recovered.
      - high
-     - A settle step refines every rank's read codes from edge votes before
-       hand-off.
-     - ``track_settle`` and ``track_target``, both failing and listed in the
-       known issues
+     - A settle step refines the read codes of all ranks together from edge
+       votes just before hand-off. The read loop keeps a drift rate per lane
+       and the write loop one per group, and both write targets extrapolated
+       ``TRK_PRED.LEAD`` clocks ahead, so a code moves by the full two steps
+       in each window instead of lagging.
+     - ``track_target``, ``track_settle`` (both failing and listed in the
+       known issues), ``track_target_low_jitter``
    * - R10
      - A pending window request blocks the oscillator reads, so write tracking
        starves.
@@ -93,7 +96,7 @@ the top-level test list (``make test``) unless a make target is named.
      - medium
      - Saturated error classes in registers and a masked priority encoder,
        one pick per cycle.
-     - ``make synth``
+     - ``make synth`` (earlier design, floorplan stage)
    * - R12
      - The training budget closes only with a bound on grant delay.
      - medium
@@ -120,10 +123,12 @@ the top-level test list (``make test``) unless a make target is named.
      - A lane closed at the nominal Vref but open at other points is marked
        failed and never centred.
      - medium
-     - Not fixed. The specification fails a lane that is closed at the nominal
-       point, because a full sweep at every point does not fit the training
-       budget. Listed in the known issues.
-     - none
+     - At every later point a lane without an eye scans the code range a
+       quarter UI at a time during the positions that the point already runs,
+       then walks out to its edges. It joins its group's Vref choice where it
+       and every live lane of the group are open, and it is failed only after
+       the last point.
+     - ``vref_closed_nominal``, ``budget``, eye unit testbench
    * - S4
      - A pending request stalls the oscillator command for a whole grant
        period, and the stalled command is still presented when the
@@ -140,3 +145,42 @@ the top-level test list (``make test``) unless a make target is named.
        has its own bound, after which the block reports stuck, keeps the
        stalled command presented and refuses a new program.
      - ``stuck_cleanup``
+   * - S6
+     - A DDR5 DRAM drives no preamble between back-to-back reads, so the gate
+       step sees a preamble on its first read only and fails.
+     - high
+     - Gate reads are spaced by ``GATE_CFG.GAP`` clocks, with a reset value
+       that covers the longest DDR5 read preamble and postamble. The DRAM
+       model drives no preamble between seamless reads.
+     - ``gate_phase``, ``gate_glitch``, ``centring_0`` to ``centring_9``
+   * - S7
+     - With a leveling stable-run setting of 1, noise at the falling CK edge is
+       taken for the rising edge.
+     - high
+     - ``LVL_CFG.STABLE`` resets to 4 and the specification states its
+       minimum against the feedback noise width.
+     - ``level_stable_min``
+   * - S8
+     - The largest-error pick breaks ties by the lowest index, so with a
+       window length below the number of dirty groups the highest groups wait
+       for many windows.
+     - medium
+     - A round-robin pointer in front of the masked priority encoder rotates
+       the priority among equal error classes, and the specification bounds
+       the wait in windows.
+     - ``track_fair``, update unit testbench
+   * - S9
+     - An oscillator count read through a lane outside its eye moves a whole
+       group's write codes to the end of their range.
+     - high
+     - Settle measures the oscillator only after its read rounds, and a count
+       farther than ``TRK_PRED.OSC_BOUND`` from the baseline is discarded and
+       reported, never applied.
+     - ``track_osc_bound``, tracking unit testbench
+   * - S10
+     - The testbench models drive their outputs from uninitialised state
+       before reset, so no test could start from random initial state.
+     - medium
+     - The models start idle, and every top-level run starts from random
+       initial state with a seed drawn from the test name.
+     - every test of ``make test``

@@ -738,10 +738,12 @@ mix two codes.
 ``2^KP_SHIFT`` scales the vote difference of one interval to fine steps. It
 should be about the number of transitions that a lane sees in one interval
 times ``2 / (2 J + 1)`` for a jitter of ``+-J`` steps. ``KI_SHIFT`` sets the
-rate gain and should be about ``log2(INTERVAL) + 4``. With 0.04 reads per clock
-per rank, ``INTERVAL`` 1024, ``KP_SHIFT`` 6, ``KI_SHIFT`` 14 and ``LEAD`` 8,000,
-the loop is designed to hold the tracking target under a ramp of one step per
-4,000 clocks with grants every 8,000 clocks and jitter of up to three steps.
+rate gain and should be about ``log2(INTERVAL) + 4``. The tracking tests run
+the loop with 0.04 reads per clock per rank, ``INTERVAL`` 1024, ``KP_SHIFT`` 6,
+``KI_SHIFT`` 14 and ``LEAD`` 8,000. With these settings, under a ramp of one
+step per 4,000 clocks with grants every 8,000 clocks, the read error still
+exceeds the tracking target of three steps on some lanes, because the loop
+cannot remove an offset that a lane carries out of settle.
 When ``INTERVAL`` exceeds the length of a pass and the shadow port takes every
 write at once, the read target of a (rank, group) is at most
 ``INTERVAL + RANKS * LANES + 16`` clocks old when a window applies it.
@@ -797,8 +799,8 @@ settle step.
 
 ``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop too, and suits it when
 it is about ``log2`` of a rank's measurement period plus 3. With ``PERIOD``
-2,000, ``KI_SHIFT`` 14 and ``LEAD`` 8,000 the write loop is designed to hold
-the tracking target.
+2,000, ``KI_SHIFT`` 14 and ``LEAD`` 8,000 the write error stays within the
+tracking target in the tracking tests.
 When a set of measurements fits in ``PERIOD``, the count behind a write
 target is at most ``PERIOD`` plus the length of one set old when a window
 applies it, so with ``PERIOD`` 2,000, ``WAIT`` 200 and two ranks it is at

@@ -5,96 +5,118 @@ This list holds every test that runs and fails, every target of the
 requirements that is not met (with its best measured figure), every feature
 that is not built yet, and every weakness found by reasoning or by a probe.
 A failing test is listed as a bullet that starts with its name in literal
-text followed by the word fails. The test target reads these bullets, runs
-the test, and reports its failure without failing the run.
+text followed by the word fails, and a surviving mutant as a bullet that
+starts with ``Mutant row`` and its number followed by the word survives. The
+test and mutant targets read these bullets, run the test or the mutant, and
+report the failure without failing the run.
 
 Failing tests
 -------------
 
 * ``track_target`` fails: under the ramp of one fine step per 4,000 clocks
-  with grants every 8,000 clocks, a few lanes reach 3.9 fine steps of read or
-  write error against the limit of 3.
+  with grants every 8,000 clocks and three steps of jitter, after full
+  training of both ranks, 17 lanes reach up to 3.43 fine steps of read
+  error against the limit of 3. Because a window moves a code
+  by at most the drift of one grant interval, an offset that a lane carries
+  out of settle is kept for good.
 * ``track_target_low_jitter`` fails: the same ramp with one step of jitter
-  leaves two lanes at 3.9 steps of read error.
-* ``track_settle`` fails: after 8.7 steps of drift between the first and the
-  last rank's write eye, settle leaves some read codes 2 to 3.7 fine steps
-  from the channel's centre. It also takes its oscillator measurement before
-  its read rounds, when the group's first lane may still be outside its eye,
-  so the count read through that lane can be wrong and the write codes of
-  that group are moved to the end of their range.
-* ``track_stop`` fails: after tracking is stopped for 20,000 clocks under the
-  ramp and restarted, some lanes reach 3.4 fine steps of read error, because
-  rank 0 drifts untracked while rank 1 settles.
+  leaves 3 lanes at up to 3.42 steps of read error.
+* ``track_settle`` fails: with the ramp running through settle, read codes
+  are more than one step from the centre extrapolated by ``TRK_PRED.LEAD``
+  after the first tracking window (3.32 steps at worst).
+* ``track_settle_write`` fails: settle leaves a read code three steps from
+  its centre with no read drift, and it later reaches four steps. This test
+  passed with the earlier first-order loop and is a regression of the
+  drift-rate loop.
+* ``track_stop`` fails: after a restart through settle, read codes are more
+  than three steps off after the first tracking window.
+* ``track_carry`` fails: one lane reaches 3.35 fine steps of read error while
+  its code carries across a UI boundary. This test passed with the earlier
+  first-order loop and is a regression of the drift-rate loop.
+
+Surviving mutants
+-----------------
+
+These mutants are deliberate test bugs, applied to a copy of the tree.
+
+* Mutant row 15 survives: it changes the reset value of the eye engine's
+  finishing flag, which every step start and abort load before it is read,
+  so it is equivalent by argument. An eqy proof did not close, and the two
+  waivers that the requirements allow are taken by rows 8 and 12, which are
+  proved.
+* Mutant row 21 survives: the sequencer's gap reload at a job's done is
+  caught by none of the 27 top-level tests it was run against.
+* Mutant row 28 survives: it changes the reset value of the leveling engine's
+  restore flag, which a step start or an abort clears before it is read, so
+  it is equivalent by argument but not proved.
 
 Features not built
 ------------------
 
-* Lanes closed at the nominal Vref point are failed even when they open at
-  other points. The block fails a lane that has no passing position at the
-  nominal point, so such a lane is never centred, although the requirements
-  fail only a bit whose eye never opens. A strided search of closed lanes at
-  the later points would fix it within the training budget.
-* ``make coverage`` is not built. It exits with an error.
-* Mutants are not part of the continuous integration yet. The table in
-  dv/mutants/mutants.tsv holds the rows drawn for gly_regs, gly_cmd, gly_cmp,
-  gly_eye, gly_upd and gly_seq (24 of the 30). The rows of gly_lvl and gly_trk
-  are still to be drawn. In the first run outside the continuous integration,
-  rows 8 and 12 survived and are waived as equivalent (dv/mutants/waivers.tsv),
-  rows 15 (the reset value of the eye engine's finishing flag) and 17 (the
-  idle answer of the window port) survived and still need a test or a proof of
-  equivalence, row 20 does not build and leaves the table at the next draw,
-  and the other rows up to 19 were killed. Rows 21 to 24 (gly_seq) have not
-  been run.
-* ``make pnr`` has not been run. The default build synthesizes to about
-  468,000 cells, far above what the flow routes in one piece on this machine,
-  and the reduced-size layout has not been set up.
-* The synthesized netlist has not been simulated. Icarus cannot read the RTL
-  because it has no interface ports, and the netlist run of one top-level test
-  has not been set up.
-* The top-level training test is not yet run at the corners of the parameter
-  range. ``make lint`` covers every corner (one, two and four ranks, 4 to 20
-  groups, 4 and 8 bits per group, fine codes of 4 to 7 bits), and the unit
-  testbenches run at several sizes.
+* ``make pnr`` does not finish here. The layout build (one rank of four
+  groups of four bits, the smallest of the tested range) synthesizes to
+  115,411 cells, which is above the size that the flow routes in one piece on
+  this machine in the time available. It was run through placement and
+  clock-tree synthesis. Laying the units out one by one needs a flat-port
+  wrapper per unit, which is not written.
+* ``make netlist`` fails at the smoke test. The netlist of the layout build
+  leaves reset from X with every control output known in Icarus, but in the
+  Verilator testbench the program never starts (STATUS idle right after
+  START, step status and lane results 0). The cause has not been found.
+* The settle step does not seed the read loop's drift rate. Settle moves the
+  codes a step per round and the loop would take those moves for drift, so the
+  read loop starts afresh at every start of tracking and only the write rate
+  is seeded.
 
 Missed targets
 --------------
 
-* Tracking error: the target is 3 fine steps, and the best measured figure is
-  3.9 steps (``track_target``, and ``track_target_low_jitter`` with one step
-  of jitter). A lane handed over one step behind loses about another step to
-  the loop delay and then two steps of drift before the next window, so it
-  never recovers. Rounding the write correction to nearest and reading the
-  oscillator count just before each window would each give back part of a
-  step.
-* Clock: met at the floorplan stage only (2.31 ns minimum period against
-  2.78 ns). Placed and routed timing has not been measured.
+* Tracking error: the target is 3 fine steps. The best measured figure is
+  3.42 steps of read error with one step of jitter and 3.43
+  with three (``track_target``, ``track_target_low_jitter``). A window moves a
+  code by at most two steps and the ramp moves the centre by two steps in one
+  grant interval, so a lag left by settle or by the first windows after
+  hand-off is never recovered. Settle leaves read codes up to two or three
+  steps off, because one settle round gives each lane only one vote sample per
+  read under per-burst jitter.
+* Clock: the default build meets 2.78 ns at the floorplan stage only
+  (2.31 ns minimum period, earlier design). The layout build meets setup after
+  clock-tree synthesis with 796 hold violations left by the repair. Routed
+  timing has not been measured.
 
 Weaknesses
 ----------
 
-* The top-level tests run from zero initial state. With Verilator's random
-  initial state (``+verilator+rand+reset+2``) the slice model reports a burst
-  outside its beat ring in the first clock, before reset, and the test fails.
-  The gly_upd unit testbench does run from random initial state.
-
-* With ``LVL_CFG.STABLE`` of 1 the leveling filter can take the noise at a
-  falling CK edge for a rising edge, so firmware must set it above the noise
-  width.
-* Gate reads are issued back to back. A DDR5 DRAM sends no preamble between
-  seamless reads, so only the first of several gate reads carries one. The
-  DRAM model shows a preamble before every read, as the slice timing model
-  states, and the gate tests pass with it. With the model's seamless option
-  the gate step fails. Gate reads must be spaced by at least the preamble
-  length.
-* Timing figures come from synthesis and the floorplan stage only, with ideal
-  clocks and no wires. The ``phyupd_ack`` input and the ledger head feed
-  several thousand flop enables, and their margin after placement is not
-  known.
+* A lane closed at the nominal Vref point joins its group only at a point
+  where every live lane of the group is open, so a lane whose eye opens only
+  at points where another lane of its group is closed is failed.
+* The scan of a lane closed at the nominal Vref point steps a quarter UI and
+  can miss a passing run narrower than that (an eye below about 0.35 UI at
+  ``FINE_W`` 6 or 0.44 UI at ``FINE_W`` 5 with three steps of jitter).
+* Until the read-eye step ends, an eye-map read can return the first word of a
+  point that is rewritten later, as the specification states.
+* The gate tests set ``LVL_CFG.STABLE`` to 3 against DQS jitter of three
+  steps, one below the minimum that the specification states for the gate.
+* The budget test's clock count did not change with the gate-read spacing,
+  while ``gate_phase`` grew by about 6 %. The reason has not been found.
+* Twenty-three line and branch points of the design are reached by no test,
+  listed by ``make coverage`` in build/coverage.
+* Verilator 5.052 does not count an arm that leaves a function by return.
+  Such arms in gly_regs_cfg, gly_lvl and gly_upd are excluded from coverage,
+  so their coverage is not measured.
+* The corner builds of the test target use four groups and train two
+  channels each.
+* A full ``make mutants`` builds the whole testbench once for each of its five
+  top-level rows, which sets its run time.
+* The ``phyupd_ack`` input and the ledger head feed several thousand flop
+  enables. After placement of the layout build their paths have 988 ps and
+  2,432 ps of setup slack at the slow corner, but they are not measured in
+  the default build.
 * The result and eye-map memories use the 256 x 32 macro even where a word
   holds 16 bits.
 * A code-window write waits for the firmware shadow port without a bound.
   It is the lowest-priority source and the only one active while the block
   is idle, so it is granted in practice.
-* The largest-error pick breaks ties by the lowest index, so with a window
-  length below the number of groups in one error class the highest groups
-  can wait for several windows.
+* In ``track_target`` some rank-1 groups keep their codes at the first
+  tracking window after hand-off. A window that closes early while shadow
+  writes are arriving is suspected but not confirmed.

@@ -767,7 +767,8 @@
       "track_carry": t_track_carry();
       "track_clamp": t_track_clamp();
       "track_settle", "track_settle_write":
-        t_track_settle(test_name, (test_name == "track_settle") ? TRACK_RATE : 0.0);
+        t_track_settle(test_name, (test_name == "track_settle") ? TRACK_RATE : 0.0,
+                       test_name == "track_settle");
       default: ran = 0;
     endcase
     test_class_end(ran);

@@ -34,9 +34,11 @@ only inside an update window that the controller grants.
   RAM wrappers, code readback and firmware code writes.
 - Step program for every enabled rank: table, latency (eight read-code phases),
   write leveling (coarse, then fine with a stable-run edge filter), receive
-  enable (full-pattern preamble search at two phases, then a fine edge
-  search), read eye over a nominal Vref point and a walk over the other points
-  with a per-group Vref choice, and write eye.
+  enable (full-pattern preamble search at two phases over reads spaced so that
+  each carries its preamble, then a fine edge search), read eye over a nominal
+  Vref point and a walk over the other points, in which lanes closed at the
+  nominal point are found by a quarter-UI scan, with a per-group Vref choice,
+  and write eye.
 - Step timeouts, abort, and a cleanup with its own bound that reports a
   stuck command port.
 - Command issue at one command per cycle, training traffic, per-lane PRBS15
@@ -44,10 +46,13 @@ only inside an update window that the controller grants.
 - Compare of 1,280 read bits per clock in a three-stage pipeline against the
   replayed DDR5 read training pattern (two 8-bit LFSRs) or PRBS15.
 - Shadow and active arrays for all five code kinds, applied one (rank, group)
-  per cycle inside granted windows, largest pending error first.
-- Settle and tracking: read drift from edge votes through a PI loop, write
-  drift from DQS-oscillator counts with a firmware gain, at most two fine
-  steps per code per window.
+  per cycle inside granted windows, largest pending error first, with equal
+  errors taken in turn.
+- Settle of all ranks together before hand-off, then tracking: read drift from
+  edge votes through a phase and drift-rate loop whose targets are
+  extrapolated to the next grant, write drift from DQS-oscillator counts with a
+  firmware gain and the same extrapolation, implausible counts discarded and
+  reported, at most two fine steps per code per window.
 
 The known-issues list (doc/known_issues.rst) names every feature not built yet,
 every failing test and every missed target.
@@ -59,14 +64,17 @@ every failing test and every missed target.
 | `make lint` | Verilator `-Wall` on the default build and every corner of the tested range, and slang |
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the five invariants on the proof build |
-| `make test` | unit testbenches, then the top-level test list, self-checking, on fixed seeds |
-| `make synth` | ASAP7 synthesis of the default build, with floorplan-stage timing |
-| `make mutants` | one-line RTL faults, each run against its catching test (outside the continuous integration) |
-| `make pnr` | OpenROAD flow to a routed layout (not run yet) |
+| `make test` | unit testbenches, the top-level test list and a full-training test in each of six corner builds, every top-level run from random initial state |
+| `make coverage` | line and branch coverage of the design and the test plan's cover points, from the data that `make test` writes, against 90% |
+| `make mutants` | 30 one-line RTL faults, each applied to a copy of the tree and run against its catching test |
+| `make synth` | ASAP7 synthesis of the default build, with floorplan-stage timing and the worst path |
+| `make netlist` | synthesis of the layout build, reset from X in Icarus and the smoke test on the netlist |
+| `make pnr` | OpenROAD flow of the layout build (one rank of four groups of four bits) |
 
 The test command is `bash .ci/run`. It installs what it needs, runs the make
-targets listed in `CI_TARGETS` of the Makefile (lint, elab, formal and test)
-and ends with a count of passed and failed checks.
+targets listed in `CI_TARGETS` of the Makefile (lint, elab, formal, test,
+coverage and mutants) and ends with a count of passed and failed checks.
+`make synth`, `make netlist` and `make pnr` run outside it.
 
 ## Measured results
 
@@ -74,14 +82,25 @@ and ends with a count of passed and failed checks.
 | --- | --- | --- | --- |
 | Read centres, 40 seeded channels, both ranks, full program | within 2 fine steps | worst 2.0 steps, no miss | `make test` (centring_0 to centring_9) |
 | Write centres, same channels | within 3 fine steps | worst 2.0 steps, no miss | `make test` (centring_0 to centring_9) |
-| Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | 460,187 clocks | `make test` (budget) |
-| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000 | within 3 fine steps | 3.9 steps (missed) | `make test` (track_target) |
+| Full training at the corners of the tested range, 2 channels each | read within 2, write within 3 fine steps | RESULT_CORNERS | `make test` (corner_*) |
+| Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | RESULT_BUDGET clocks | `make test` (budget) |
+| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000 | within 3 fine steps | RESULT_TRACK | `make test` (track_target, track_target_low_jitter) |
 | Invariants on the proof build | proved | 5 of 5 unbounded | `make formal` |
+| Line and branch coverage of the design | at least 90% | RESULT_COVERAGE | `make coverage` |
+| Cover points of the test plan | all reached | RESULT_COVERPOINTS | `make coverage` |
+| Mutants | every row killed or proved equivalent | RESULT_MUTANTS | `make mutants` |
 | Cells, default build | | 468,083 cells, 11 fakeram7_256x32 macros, 63,799 um2 | `make synth` |
-| Clock, slow corner, floorplan stage | 2.78 ns | 2.31 ns minimum period, +462 ps worst slack | `make synth` |
+| Clock, slow corner, floorplan stage, default build | 2.78 ns | 2.31 ns minimum period, +462 ps worst slack | `make synth` |
+| Cells, layout build | | 115,411 cells, 8 fakeram7_256x32 macros | `make pnr` (synthesis step) |
+| Clock, layout build after clock-tree synthesis | 2.78 ns at the slow and fast corners | +33 ps worst setup slack, 796 hold violations left | `make pnr` (stopped after clock-tree synthesis) |
+| Netlist of the layout build from X | control outputs known after reset | passed | `make netlist` |
+| Smoke test on the netlist | passes | fails | `make netlist` |
 
-The timing figure is taken before placement, with ideal clocks and no wire
-load, so it bounds the logic depth only.
+The default build's timing figures were taken before placement, with ideal
+clocks and no wires, and before this release's tracking and eye-engine
+changes, so they bound the logic depth of the earlier design only. The layout
+figures come from the layout build of the same earlier design, run through
+clock-tree synthesis. Routing did not finish within the time available.
 
 ## Documents
 
