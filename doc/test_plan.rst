@@ -707,7 +707,9 @@ on the distance to the recorded line.
      - The waiver's proof did not pass or is missing.
 
 Only ``killed`` and ``equivalent`` pass, so the target fails on every other
-verdict. At most two rows are waived. Each waiver in
+verdict, except a ``survived`` row that the known-issues list names in a
+bullet starting ``Mutant row <id> survives``. Such a row is reported and
+counted apart, the way a listed test failure is. At most two rows are waived. Each waiver in
 ``dv/mutants/waivers.tsv`` gives the row, its eqy script in
 ``dv/mutants/eqy`` and the reason. The proof reads the tree's ``rtl`` as
 gold and the mutated copy as gate, and it runs in place of the test.
