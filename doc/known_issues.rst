@@ -46,6 +46,11 @@ These mutants are deliberate test bugs, applied to a copy of the tree.
   proved.
 * Mutant row 21 survives: the sequencer's gap reload at a job's done is
   caught by none of the 27 top-level tests it was run against.
+* Mutant row 23 survives: with the settle step never started, tracking runs
+  from the trained codes and ``track_carry`` passes, while the design with
+  settle fails that test. The settle step leaves read codes farther from
+  their centres than training does, so ``track_carry`` cannot catch the
+  fault.
 * Mutant row 28 survives: it changes the reset value of the leveling engine's
   restore flag, which a step start or an abort clears before it is read, so
   it is equivalent by argument but not proved.
