@@ -15,24 +15,19 @@ Failing tests
 
 * ``track_target`` fails: under the ramp of one fine step per 4,000 clocks
   with grants every 8,000 clocks and three steps of jitter, after full
-  training of both ranks, 17 lanes reach up to 3.43 fine steps of read
-  error against the limit of 3. Because a window moves a code
+  training of both ranks, 14 lanes exceed the limit of 3 fine steps and the
+  worst read error is 4.38 steps (write 2.38). Because a window moves a code
   by at most the drift of one grant interval, an offset that a lane carries
   out of settle is kept for good.
-* ``track_target_low_jitter`` fails: the same ramp with one step of jitter
-  leaves 3 lanes at up to 3.42 steps of read error.
 * ``track_settle`` fails: with the ramp running through settle, read codes
-  are more than one step from the centre extrapolated by ``TRK_PRED.LEAD``
-  after the first tracking window (3.32 steps at worst).
-* ``track_settle_write`` fails: settle leaves a read code three steps from
-  its centre with no read drift, and it later reaches four steps. This test
-  passed with the earlier first-order loop and is a regression of the
-  drift-rate loop.
-* ``track_stop`` fails: after a restart through settle, read codes are more
-  than three steps off after the first tracking window.
-* ``track_carry`` fails: one lane reaches 3.35 fine steps of read error while
-  its code carries across a UI boundary. This test passed with the earlier
-  first-order loop and is a regression of the drift-rate loop.
+  are up to 5.56 steps from their centres at hand-off (65 lanes over one
+  step) and 7.31 steps after the first tracking window.
+* ``track_stop`` fails: after a restart through settle, read codes are up to
+  4.08 steps off after the first tracking window (160 lanes over one step).
+* ``track_reset`` fails: the rerun after a reset inside a tracking window
+  reaches 3.59 steps of read error. This test passed with the earlier
+  first-order loop and is a regression of the drift-rate loop and its
+  settle.
 
 Surviving mutants
 -----------------
@@ -47,10 +42,9 @@ These mutants are deliberate test bugs, applied to a copy of the tree.
 * Mutant row 21 survives: the sequencer's gap reload at a job's done is
   caught by none of the 27 top-level tests it was run against.
 * Mutant row 23 survives: with the settle step never started, tracking runs
-  from the trained codes and ``track_carry`` passes, while the design with
-  settle fails that test. The settle step leaves read codes farther from
-  their centres than training does, so ``track_carry`` cannot catch the
-  fault.
+  from the trained codes and ``track_carry`` still passes, so that test
+  cannot tell whether settle ran. No test that passes today checks the
+  settle step's result.
 * Mutant row 28 survives: it changes the reset value of the leveling engine's
   restore flag, which a step start or an abort clears before it is read, so
   it is equivalent by argument but not proved.
@@ -61,9 +55,11 @@ Features not built
 * ``make pnr`` does not finish here. The layout build (one rank of four
   groups of four bits, the smallest of the tested range) synthesizes to
   115,411 cells, which is above the size that the flow routes in one piece on
-  this machine in the time available. It was run through placement and
-  clock-tree synthesis. Laying the units out one by one needs a flat-port
-  wrapper per unit, which is not written.
+  this machine in the time available. It was run through global routing and
+  stopped in the hold repair that follows. Laying the units out one by one
+  needs a flat-port wrapper per unit, which is not written. The script that
+  reads the final reports (syn/check_pnr.sh) has therefore not been run on a
+  finished layout.
 * ``make netlist`` fails at the smoke test. The netlist of the layout build
   leaves reset from X with every control output known in Icarus, but in the
   Verilator testbench the program never starts (STATUS idle right after
@@ -76,14 +72,15 @@ Features not built
 Missed targets
 --------------
 
-* Tracking error: the target is 3 fine steps. The best measured figure is
-  3.42 steps of read error with one step of jitter and 3.43
-  with three (``track_target``, ``track_target_low_jitter``). A window moves a
-  code by at most two steps and the ramp moves the centre by two steps in one
-  grant interval, so a lag left by settle or by the first windows after
-  hand-off is never recovered. Settle leaves read codes up to two or three
-  steps off, because one settle round gives each lane only one vote sample per
-  read under per-burst jitter.
+* Tracking error: the target is 3 fine steps. With three steps of channel
+  jitter the best measured figure is 4.38 steps of read error
+  (``track_target``, 14 lanes over). With one step of jitter the target is
+  met at 2.39 steps (``track_target_low_jitter``). A window moves a code by
+  at most two steps and the ramp moves the centre by two steps in one grant
+  interval, so a lag left by settle or by the first windows after hand-off is
+  never recovered. Settle leaves read codes several steps off under the ramp,
+  because one settle round gives each lane only one vote sample per read
+  under per-burst jitter.
 * Clock: the default build meets 2.78 ns at the floorplan stage only
   (2.31 ns minimum period, earlier design). The layout build meets setup after
   clock-tree synthesis with 796 hold violations left by the repair. Routed
@@ -104,8 +101,9 @@ Weaknesses
   steps, one below the minimum that the specification states for the gate.
 * The budget test's clock count did not change with the gate-read spacing,
   while ``gate_phase`` grew by about 6 %. The reason has not been found.
-* Twenty-three line and branch points of the design are reached by no test,
-  listed by ``make coverage`` in build/coverage.
+* Nine line points and ten branch points of the design are reached by no
+  test, most of them in gly_seq, listed by ``make coverage`` in
+  build/coverage.
 * Verilator 5.052 does not count an arm that leaves a function by return.
   Such arms in gly_regs_cfg, gly_lvl and gly_upd are excluded from coverage,
   so their coverage is not measured.
@@ -122,6 +120,9 @@ Weaknesses
 * A code-window write waits for the firmware shadow port without a bound.
   It is the lowest-priority source and the only one active while the block
   is idle, so it is granted in practice.
+* ``track_carry`` and ``track_settle_write`` pass with the initial-state
+  seeds of ``make test``, but from zero initial state they reached 3.35 and
+  4.0 steps of read error, so their margin is small.
 * In ``track_target`` some rank-1 groups keep their codes at the first
   tracking window after hand-off. A window that closes early while shadow
   writes are arriving is suspected but not confirmed.

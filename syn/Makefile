@@ -14,6 +14,11 @@ synth:
 	@grep -E "fakeram" $(REPORT)/synth_stat.txt || (echo "no RAM macros in the netlist"; exit 1)
 	@grep -E "^(tns max|wns max|worst slack max|clk period_min)" $(REPORT)/2_floorplan_final.rpt \
 	  || (echo "missing timing report"; exit 1)
+	@awk '/report_checks -path_delay max$$/{f=1} f&&/^====/&&n++>1{exit} f' $(REPORT)/2_floorplan_final.rpt \
+	  | grep -q "slack" || (echo "missing worst setup path"; exit 1)
+	@echo "worst setup path, slow corner, floorplan stage:"
+	@awk '/report_checks -path_delay max$$/{f=1} f&&/^====/&&n++>1{exit} f' $(REPORT)/2_floorplan_final.rpt \
+	  | grep -E "^(Startpoint|Endpoint)|slack"
 
 # layout at the reduced size named in config.mk
 PNR = $(ORFS) DESIGN_NICKNAME=gly_top_small
@@ -21,6 +26,8 @@ pnr:
 	@test -d $(FLOW_HOME) || (echo "missing OpenROAD flow at $(FLOW_HOME)"; exit 1)
 	@mkdir -p $(BUILD)
 	$(PNR) > $(BUILD)/pnr.log 2>&1 || (tail -30 $(BUILD)/pnr.log; exit 1)
+	$(PNR) run RUN_SCRIPT=$(abspath pnr_report.tcl) RUN_LOG_NAME_STEM=pnr_timing \
+	  > $(BUILD)/reports/asap7/gly_top_small/base/pnr_timing.rpt 2>&1 || (echo "timing report failed"; exit 1)
 	bash check_pnr.sh $(BUILD)
 
 # synthesis only, at the layout size, for the netlist checks

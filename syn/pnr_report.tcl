@@ -1,0 +1,42 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+# final layout by default, or a placed stage (PNR_STAGE=3_place)
+set stage 6_final
+if { [info exists ::env(PNR_STAGE)] } {
+  set stage $::env(PNR_STAGE)
+}
+load_design $stage.odb $stage.sdc
+
+set spef $::env(RESULTS_DIR)/$stage.spef
+if { [file exists $spef] } {
+  set_propagated_clock [all_clocks]
+  read_spef $spef
+} elseif { $stage == "6_final" } {
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -global_routing
+} else {
+  estimate_parasitics -placement
+}
+
+# worst setup and hold path per corner
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    puts "== corner $corner $delay"
+    report_checks -path_delay $delay -scenes $corner -group_path_count 1 -format full
+  }
+}
+
+# paths named in the known issues
+foreach corner $::env(CORNERS) {
+  puts "== path phyupd_ack $corner max"
+  report_checks -path_delay max -scenes $corner -from [get_ports phyupd_ack] -format full
+}
+set head [get_cells -hierarchical -filter "ref_name =~ DFF*" *u_ledger*read_ptr*]
+foreach corner $::env(CORNERS) {
+  puts "== path ledger_head $corner max"
+  if { [llength $head] == 0 } {
+    puts "no ledger head register found"
+  } else {
+    report_checks -path_delay max -scenes $corner -from $head -format full
+  }
+}

@@ -82,17 +82,17 @@ coverage and mutants) and ends with a count of passed and failed checks.
 | --- | --- | --- | --- |
 | Read centres, 40 seeded channels, both ranks, full program | within 2 fine steps | worst 2.0 steps, no miss | `make test` (centring_0 to centring_9) |
 | Write centres, same channels | within 3 fine steps | worst 2.0 steps, no miss | `make test` (centring_0 to centring_9) |
-| Full training at the corners of the tested range, 2 channels each | read within 2, write within 3 fine steps | RESULT_CORNERS | `make test` (corner_*) |
-| Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | RESULT_BUDGET clocks | `make test` (budget) |
-| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000 | within 3 fine steps | RESULT_TRACK | `make test` (track_target, track_target_low_jitter) |
+| Full training at the corners of the tested range, 2 channels each | read within 2, write within 3 fine steps | worst 1 step read and write, no miss | `make test` (corner_*) |
+| Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | 460,483 clocks | `make test` (budget) |
+| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000 | within 3 fine steps | 4.38 steps with three steps of jitter (missed), 2.39 with one step | `make test` (track_target, track_target_low_jitter) |
 | Invariants on the proof build | proved | 5 of 5 unbounded | `make formal` |
-| Line and branch coverage of the design | at least 90% | RESULT_COVERAGE | `make coverage` |
-| Cover points of the test plan | all reached | RESULT_COVERPOINTS | `make coverage` |
-| Mutants | every row killed or proved equivalent | RESULT_MUTANTS | `make mutants` |
+| Line and branch coverage of the design | at least 90% | 98.9% of lines, 99.2% of branches | `make coverage` |
+| Cover points of the test plan | all reached | 11 of 11 | `make coverage` |
+| Mutants | every row killed or proved equivalent | 24 killed, 2 proved equivalent (rows 8 and 12), 4 survive (rows 15, 21, 23 and 28, listed) | `make mutants` |
 | Cells, default build | | 468,083 cells, 11 fakeram7_256x32 macros, 63,799 um2 | `make synth` |
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | 2.31 ns minimum period, +462 ps worst slack | `make synth` |
 | Cells, layout build | | 115,411 cells, 8 fakeram7_256x32 macros | `make pnr` (synthesis step) |
-| Clock, layout build after clock-tree synthesis | 2.78 ns at the slow and fast corners | +33 ps worst setup slack, 796 hold violations left | `make pnr` (stopped after clock-tree synthesis) |
+| Clock, layout build after clock-tree synthesis | 2.78 ns at the slow and fast corners | +33 ps worst setup slack, 796 hold violations left | `make pnr` (stopped in the hold repair after global routing) |
 | Netlist of the layout build from X | control outputs known after reset | passed | `make netlist` |
 | Smoke test on the netlist | passes | fails | `make netlist` |
 
@@ -100,7 +100,7 @@ The default build's timing figures were taken before placement, with ideal
 clocks and no wires, and before this release's tracking and eye-engine
 changes, so they bound the logic depth of the earlier design only. The layout
 figures come from the layout build of the same earlier design, run through
-clock-tree synthesis. Routing did not finish within the time available.
+global routing. Detailed routing was not reached in the time available.
 
 ## Documents
 
