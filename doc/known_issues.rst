@@ -36,9 +36,8 @@ These mutants are deliberate test bugs, applied to a copy of the tree.
 
 * Mutant row 15 survives: it changes the reset value of the eye engine's
   finishing flag, which every step start and abort load before it is read,
-  so it is equivalent by argument. An eqy proof did not close, and the two
-  waivers that the requirements allow are taken by rows 8 and 12, which are
-  proved.
+  so it is equivalent by argument. An eqy proof did not close, and both
+  waivers allowed are taken by rows 8 and 12, which are proved.
 * Mutant row 21 survives: the sequencer's gap reload at a job's done is
   caught by none of the 27 top-level tests it was run against.
 * Mutant row 23 survives: with the settle step never started, tracking runs
