@@ -581,7 +581,9 @@ module gly_cmd
   // stop and completion
   assign job_end = (accept && out_command.last) || (pause_take && next_slot.command.last) ||
       empty_job;
-  assign stop_pre = stopping && !job_end && (!cmd_valid || cmd_ready) && row_open_next;
+  // The closing PRE of a stop waits like the next entry would, and also until
+  // every read has retired, because cleanup compares before it closes the row.
+  assign stop_pre = stopping && !job_end && slot_free && ledger_empty && row_open_next;
   assign stop_end = stopping && !job_end && (!cmd_valid || cmd_ready) && !row_open_next;
   assign done = busy && (job_end || stop_end);
 

@@ -394,6 +394,8 @@ module tb_gly_cmd;
   int prbs_bursts;
   int stops;
   int stop_precharges;
+  int stop_floor_checks;
+  int stops_held_back;
   int collisions;
   int resets_in_job;
   int stuck_runs;
@@ -594,6 +596,14 @@ module tb_gly_cmd;
           floor = floor_base + floor_wait + ((expected.size() != 0) ? expected[0].wait_before : 0);
           check(cycle >= floor, $sformatf(
                 "command presented at %0d before its wait ends at %0d", cycle, floor));
+        end else begin
+          // the precharge of a stop keeps the WAIT of the last command and follows every retire
+          floor = floor_base + floor_wait;
+          check(cycle >= floor, $sformatf(
+                "stop precharge presented at %0d before the wait ends at %0d", cycle, floor));
+          check(count_before == 0, $sformatf(
+                "stop precharge presented with %0d reads outstanding", count_before));
+          stop_floor_checks++;
         end
       end
       if (expect_cycle == cycle) begin
@@ -623,6 +633,7 @@ module tb_gly_cmd;
         stop_mode  = 1'b1;
         stop_cycle = cycle;
         stops++;
+        if (row_open && (floor_base + floor_wait > cycle + 1 || count_before != 0)) stops_held_back++;
         // a stop seen while a WAIT runs keeps the next command back
         if (expect_cycle > cycle) expect_cycle = -1;
       end
@@ -977,10 +988,13 @@ module tb_gly_cmd;
     $display("gate read gaps checked %0d", gap_checks);
     $display("stops %0d with %0d precharges, stuck %0d, collisions %0d, resets in a job %0d",
              stops, stop_precharges, stuck_runs, collisions, resets_in_job);
+    $display("stops with a wait or reads ahead of the precharge %0d, precharge floors checked %0d",
+             stops_held_back, stop_floor_checks);
 
     for (int k = 0; k <= int'(JOB_VOTE); k++) check(starts_by_kind[k] != 0, "a job kind never ran");
     check(rate_checks != 0 && prbs_bursts != 0 && full_cycles != 0, "traffic coverage missing");
     check(gap_checks != 0, "no gate read gap checked");
+    check(stops_held_back != 0 && stop_floor_checks != 0, "no stop precharge held back");
     check(stop_precharges != 0 && stuck_runs != 0 && collisions != 0 && resets_in_job != 0,
           "control coverage missing");
 
