@@ -22,9 +22,11 @@ gly_seq     program runner per rank, the per-position loop of every sweep,
             cleanup with its own bound (job port and cleanup in
             ``gly_seq_run``), settle, tracking hand-off and restart
             (``gly_seq_settle``), status events (``gly_seq_evt``)
-gly_cmd     the only master of the command port, command-table jobs, training
-            traffic, per-lane PRBS15 write data, the ledger of outstanding
-            reads, the clock counter
+gly_cmd     the only master of the command port, job control, the ledger of
+            outstanding reads, the clock counter, command-table jobs and
+            training traffic with the prefetch stage (``gly_cmd_gen``), the
+            issue stage with ``WAIT`` spacing, the open row, the precharge of
+            a stop and per-lane PRBS15 write data (``gly_cmd_issue``)
 gly_cmp     retire of every ledger entry at its due beat, three-stage compare
             pipeline, replay generators, latency evaluation, DQS window and
             mode-register capture
@@ -153,7 +155,8 @@ follows.
   pointer mask, and the selected group's next values are computed in the
   cycle after the pick.
 * Command issue: the next command and the next PRBS15 burst are prepared one
-  cycle ahead, so a command can be accepted every cycle.
+  cycle ahead, so a command can be accepted every cycle. The precharge of a
+  stop waits on the registered ledger count, not on the retire in flight.
 * Eye sweep: every lane has its own run tracker and scan stepper, and the
   per-group join, minimum and Vref choice take a pipeline stage each. The
   eye-map words that a late join makes stale are written again after the last

@@ -168,7 +168,7 @@ the units to the wrapper's helper state. They are proved together with the
 property and are left out when ``FV_PROPERTY_ONLY`` is defined. Some of them
 name states by their position in an enumeration: the state of ``gly_seq``,
 the idle state of ``gly_upd`` and the table phase of the command generator
-in ``gly_cmd``. When one of these enumerations is reordered the positions in
+in ``gly_cmd_gen``. When one of these enumerations is reordered the positions in
 the wrappers must follow, otherwise the proof fails.
 
 Fault checks

@@ -24,6 +24,8 @@ rtl/gly_seq_settle.sv
 rtl/gly_seq.sv
 rtl/gly_cmd_ledger.sv
 rtl/gly_cmd_wdata.sv
+rtl/gly_cmd_gen.sv
+rtl/gly_cmd_issue.sv
 rtl/gly_cmd.sv
 rtl/gly_cmp_replay.sv
 rtl/gly_cmp_lat.sv

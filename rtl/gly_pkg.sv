@@ -188,6 +188,37 @@ package gly_pkg;
     logic [LAT_W-1:0] cand;
   } ledger_entry_t;
 
+  // command of the command unit with its ledger descriptor
+  localparam int CMD_WAIT_W = 8;
+
+  typedef struct packed {
+    cmd_type_e kind;
+    logic [RANK_W-1:0] rank;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
+    logic [MRA_W-1:0] mr_addr;
+    logic [MRD_W-1:0] mr_data;
+    logic [CMD_WAIT_W-1:0] wait_clks;
+    logic read;
+    logic last;
+    read_kind_e read_kind;
+    pattern_e pattern;
+    logic restart;
+    logic pass_last;
+    logic job_last;
+    logic mrr_slot;
+    logic [LAT_W-1:0] latency;
+  } cmd_command_t;
+
+  // prefetched entry, a WAIT entry is carried as a pause
+  typedef struct packed {
+    cmd_command_t command;
+    logic pause;
+    logic wr_prbs;
+    logic wr_first;
+  } cmd_slot_t;
+
   // one step of the parallel generators, BEATS bits per call
   function automatic logic [14:0] prbs15_next(input logic [14:0] state);
     logic [14:0] s;

@@ -342,7 +342,7 @@ module gly_fv_reads
     return job_latency + (job_pairs ? LAT_W'(index >> 1) : '0);
   endfunction
 
-  assign presented = cmd_valid && u_cmd.out_command.read;
+  assign presented = cmd_valid && u_cmd.u_issue.out_command.read;
   assign prefetched = u_cmd.next_valid && u_cmd.next_slot.command.read && !u_cmd.next_slot.pause;
   assign generated = (INDEX_W + 1)'(read_index) + (INDEX_W + 1)'(presented)
       + (INDEX_W + 1)'(prefetched);
@@ -365,40 +365,40 @@ module gly_fv_reads
       assert (u_cmd.u_ledger.read_ptr == retired[PTR_W-1:0]);
       assert (u_cmd.u_ledger.write_ptr == accepted[PTR_W-1:0]);
 
-      if (!u_cmd.busy) assert (!u_cmd.gen_busy && !u_cmd.next_valid && !cmd_valid);
-      if (cmd_valid) assert (u_cmd.out_command.read == (cmd_type inside {CMD_RD, CMD_MRR}));
+      if (!u_cmd.busy) assert (!u_cmd.u_gen.gen_busy && !u_cmd.next_valid && !cmd_valid);
+      if (cmd_valid) assert (u_cmd.u_issue.out_command.read == (cmd_type inside {CMD_RD, CMD_MRR}));
       if (u_cmd.next_valid && !u_cmd.next_slot.pause) begin
         assert (u_cmd.next_slot.command.read
                 == (u_cmd.next_slot.command.kind inside {CMD_RD, CMD_MRR}));
       end
-      if (cmd_valid && u_cmd.out_command.last) assert (!u_cmd.gen_busy && !u_cmd.next_valid);
-      if (u_cmd.next_valid && u_cmd.next_slot.command.last) assert (!u_cmd.gen_busy);
-      if (u_cmd.busy) assert (u_cmd.gen_pairs == job_pairs);
+      if (cmd_valid && u_cmd.u_issue.out_command.last) assert (!u_cmd.u_gen.gen_busy && !u_cmd.next_valid);
+      if (u_cmd.next_valid && u_cmd.next_slot.command.last) assert (!u_cmd.u_gen.gen_busy);
+      if (u_cmd.busy) assert (u_cmd.u_gen.gen_pairs == job_pairs);
       if (job_pairs)
         assert ((LAT_W + 1)'(job_latency) + (LAT_W + 1)'(job_span) < (LAT_W + 1)'(1 << LAT_W));
       if (job_pairs && u_cmd.next_valid) assert (!u_cmd.next_slot.pause);
       if (job_pairs && u_cmd.busy) assert (generated <= (INDEX_W + 1)'({job_span, 1'b1}) + 1'b1);
-      if (job_pairs && u_cmd.gen_busy) begin
-        assert (u_cmd.gen_rd_last == {job_span, 1'b1});
-        assert (u_cmd.gen_passes_left == '0);
-        assert (u_cmd.gen_has_rd && !u_cmd.gen_has_wr && (u_cmd.gen_phase != TABLE_PHASE));
-        assert (u_cmd.gen_first_phase != TABLE_PHASE);
-        assert (u_cmd.gen_command.kind inside {CMD_ACT, CMD_RD, CMD_MRR, CMD_PRE});
-        if (u_cmd.gen_command.kind == CMD_PRE) assert (u_cmd.gen_use_row);
-        if (u_cmd.gen_command.kind == CMD_ACT)
-          assert (u_cmd.gen_use_row && (u_cmd.gen_index == '0) && (generated == '0));
-        if (u_cmd.gen_command.kind inside {CMD_RD, CMD_MRR})
-          assert (((INDEX_W + 1)'(u_cmd.gen_index) == generated)
-                  && (u_cmd.gen_index <= u_cmd.gen_rd_last));
-        if (u_cmd.gen_command.kind == CMD_PRE)
-          assert (generated == (INDEX_W + 1)'(u_cmd.gen_rd_last) + 1'b1);
+      if (job_pairs && u_cmd.u_gen.gen_busy) begin
+        assert (u_cmd.u_gen.gen_rd_last == {job_span, 1'b1});
+        assert (u_cmd.u_gen.gen_passes_left == '0);
+        assert (u_cmd.u_gen.gen_has_rd && !u_cmd.u_gen.gen_has_wr && (u_cmd.u_gen.gen_phase != TABLE_PHASE));
+        assert (u_cmd.u_gen.gen_first_phase != TABLE_PHASE);
+        assert (u_cmd.u_gen.gen_command.kind inside {CMD_ACT, CMD_RD, CMD_MRR, CMD_PRE});
+        if (u_cmd.u_gen.gen_command.kind == CMD_PRE) assert (u_cmd.u_gen.gen_use_row);
+        if (u_cmd.u_gen.gen_command.kind == CMD_ACT)
+          assert (u_cmd.u_gen.gen_use_row && (u_cmd.u_gen.gen_index == '0) && (generated == '0));
+        if (u_cmd.u_gen.gen_command.kind inside {CMD_RD, CMD_MRR})
+          assert (((INDEX_W + 1)'(u_cmd.u_gen.gen_index) == generated)
+                  && (u_cmd.u_gen.gen_index <= u_cmd.u_gen.gen_rd_last));
+        if (u_cmd.u_gen.gen_command.kind == CMD_PRE)
+          assert (generated == (INDEX_W + 1)'(u_cmd.u_gen.gen_rd_last) + 1'b1);
       end
-      if (presented) assert (u_cmd.out_command.latency == latency_of((INDEX_W + 1)'(read_index)));
+      if (presented) assert (u_cmd.u_issue.out_command.latency == latency_of((INDEX_W + 1)'(read_index)));
       if (prefetched) begin
         assert (u_cmd.next_slot.command.latency ==
                 latency_of((INDEX_W + 1)'(read_index) + (INDEX_W + 1)'(presented)));
       end
-      if (u_cmd.gen_busy) assert (u_cmd.gen_latency == latency_of(generated));
+      if (u_cmd.u_gen.gen_busy) assert (u_cmd.u_gen.gen_latency == latency_of(generated));
       if (u_cmd.busy && (outstanding != '0)
           && (!job_pairs || ((INDEX_W + 1)'(read_index) <= (INDEX_W + 1)'({job_span, 1'b1}))))
         assert (latency_of((INDEX_W + 1)'(read_index)) >= last_latency);
