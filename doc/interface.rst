@@ -897,6 +897,19 @@ that the step opened, runs the step's exit range, and writes the swept codes
 back to their values at the step's start as a pending update, applied at the
 next window. The program then stops and ``STATUS.BUSY`` falls.
 
+The PRE that closes a row left open by a stopped job keeps the spacing of the
+command table, because firmware uses ``WAIT`` for DRAM timing that the
+controller does not enforce. It is presented no earlier than ``W + 1`` clocks
+after the acceptance clock of the last accepted command, where ``W`` is that
+command's ``WAIT`` (0 for training traffic, ``GATE_CFG.GAP`` after a gate
+read that is not the last of its job), and not before a ``WAIT`` entry that
+has started has run out. It is also presented only after the clock in which
+the last read of the block is compared. A read accepted at clock ``t`` is
+compared in clock ``t + floor(L / 16) + 3``, where ``L`` is the latency in
+beats at which it is compared (``LATENCY`` of the rank, the candidate of a
+latency read, or ``B`` of a gate read). The same rule holds for a settle job
+that an abort or a timeout stops.
+
 Cleanup has its own bound, ``CLEANUP_TIMEOUT`` clocks. If it expires (for
 example because the controller never accepts a command that is presented),
 ``STATUS.STUCK`` and ``IRQ_STATUS.STUCK`` are set. Cleanup still goes on, the

@@ -160,12 +160,8 @@ Weaknesses
 * The window type is taken when the request rises, so codes written while a
   firmware request is open are applied in a window of ``phyupd_type`` 2.
 * ``RESULT`` status 3 (clamped) is specified but no step writes it.
-* On a stop, gly_cmd presents the precharge of an open row without the WAIT
-  of the entry before it and before that entry's reads are compared.
 * The job port's accepted, accepted-kind and ledger-empty outputs feed no
   unit. A lint waiver covers them.
-* gly_cmd holds about 610 lines of logic, past the split size of the coding
-  rules.
 * A restart of tracking while the controller grants only every 8,000 clocks
   does not settle under the tracking ramp of one step per 4,000 clocks.
   Settle needs a training window per round, its 16 rounds end without a quiet

@@ -575,6 +575,19 @@ open while ``STATUS.TRACKING`` is 0.
        tracking with its ``LAST_STATUS``, ``STEP_STATUS`` unchanged, no
        ``ABORTED``. Tracking stays within the target for 24,000 clocks, and
        the restart hands over and tracks within the target.
+   * - ``stop_precharge``
+     - ``CTRL.ABORT`` at four points of a table step that opens a row and
+       reads it with ``WAIT`` values of 25 to 70 clocks, three points of
+       read-eye traffic with ``PAT_RD`` set and 32 reads per pass, three of
+       write-eye traffic, and three of the settle votes of the tracking unit
+       with ``PAT_RD`` set. Ranks alternate, with 70 % ready and strict rows.
+     - The first command that a stopped job presents after the stop is a PRE
+       of its open row, presented no earlier than the ``WAIT`` of the last
+       accepted command allows and after the clock in which the last read is
+       compared, as the specification gives them from the table and the
+       channel's latency. The row is closed and ``LAST_STATUS`` is
+       ``ABORTED`` after each run. Every table point is held back by a
+       ``WAIT``, and every read-eye and settle point by reads in flight.
    * - ``track_requests``
      - ``CTRL.APPLY`` while tracking. ``TRK_EN`` cleared while a tracking
        window is open, followed at once by ``START`` with ``TRK_EN``. Then a
@@ -880,7 +893,8 @@ Design review cases
    * - R3
      - ``grant_timeout``, ``abort_pending``, ``stuck_cleanup``,
        ``timeout_vref``, ``abort_write``, ``abort_table`` to
-       ``abort_write_eye``, ``abort_settle``, ``abort_track``
+       ``abort_write_eye``, ``abort_settle``, ``abort_track``,
+       ``stop_precharge``
    * - R4
      - ``reset_mid_sweep``
    * - R8

@@ -641,6 +641,7 @@
   `include "t_track.svh"
   `include "t_handoff.svh"
   `include "t_restart.svh"
+  `include "t_stop.svh"
 
   // Every class of tests runs in its own process. Verilator emits each process as
   // one C++ function, and a single process holding every test made one file that
@@ -825,6 +826,7 @@
       "track_restart_drain": t_track_restart_drain();
       "abort_settle": t_abort_settle();
       "abort_track": t_abort_track();
+      "stop_precharge": t_stop_precharge();
       "track_requests": t_track_requests();
       default: ran = 0;
     endcase
