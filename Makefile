@@ -82,9 +82,12 @@ define build_tb
 	  || (tail -40 $(dir $(1))build.log; echo "BUILD FAILED"; exit 1)
 endef
 
+# extra build options of the default testbench, for example a training-only
+# build of a mutant copy
+TB_OPTIONS ?=
 TB := $(BUILD)/tb/gly_tb
 $(TB): $(TB_SRC)
-	$(call build_tb,$@,)
+	$(call build_tb,$@,$(TB_OPTIONS))
 
 # training corners of the tested range, a small build each with the training tests only
 TRAIN_CORNERS := one_rank four_ranks four_groups eight_bits fine5 fine7
@@ -150,15 +153,12 @@ test: $(TB) corners
 coverage:
 	@python3 scripts/coverage.py --build $(BUILD) --tests "$(TESTS)" --units "$(UNITS)"
 
+# the proofs are single-threaded, so they run side by side
 formal:
-	$(MAKE) -C dv/formal
+	$(MAKE) -C dv/formal -j $(JOBS)
 
-# rows 15 and 28 survive as listed, and their equivalence proofs run here
-# because the two waivers allowed are taken
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
-	python3 dv/mutants/equiv/prove.py 15 dv/mutants/equiv/eye_finishing.sby
-	python3 dv/mutants/equiv/prove.py 28 dv/mutants/equiv/lvl_restore_wait.ys
 
 synth:
 	$(MAKE) -C syn synth

@@ -5,10 +5,8 @@ This list holds every test that runs and fails, every target of the
 requirements that is not met (with its best measured figure), every feature
 that is not built yet, and every weakness found by reasoning or by a probe.
 A failing test is listed as a bullet that starts with its name in literal
-text followed by the word fails, and a surviving mutant as a bullet that
-starts with ``Mutant row`` and its number followed by the word survives. The
-test and mutant targets read these bullets, run the test or the mutant, and
-report the failure without failing the run.
+text followed by the word fails. The test target reads these bullets, runs
+the test, and reports the failure without failing the run.
 
 Failing tests
 -------------
@@ -34,21 +32,6 @@ Failing tests
   started within one step of the channel's centre. Every code ends within one
   step of the centre at hand-off, but the test allows a code that starts that
   close to move by one step at most.
-
-Surviving mutants
------------------
-
-These mutants are deliberate test bugs, applied to a copy of the tree.
-
-* Mutant row 15 survives: it changes the reset value of the eye engine's
-  finishing flag, which a step start writes before it is read. A
-  SymbiYosys proof by k-induction at two ranks of 16 groups shows it
-  equivalent, and ``make mutants`` runs that proof, but both waivers allowed
-  are taken by rows 8 and 12.
-* Mutant row 28 survives: it changes the reset value of the leveling engine's
-  restore flag, which the halt drop writes before it is read. The yosys
-  equivalence passes prove it equivalent at the default parameters, and
-  ``make mutants`` runs that proof, but both waivers allowed are taken.
 
 Features not built
 ------------------

@@ -901,9 +901,11 @@ Mutants
 ``make mutants`` checks that the tests catch one-line faults in the RTL. The
 faults are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv`` is
 applied to its own copy of the tree under ``build/mutants/<id>``, never to
-the product, and that copy runs the row's catching test only. Rows run in
-parallel, ``JOBS`` at a time, and the rows with a top-level test start first
-because each of them builds the whole testbench.
+the product, and that copy runs the row's catching test only, or the row's
+equivalence proof where ``dv/mutants/proofs.tsv`` names one. Rows run in
+parallel, ``JOBS`` at a time. The rows with a top-level test start first
+because each of them builds a testbench of the whole block, and they take
+the compile threads that the other jobs leave over at one thread each.
 
 .. list-table::
    :header-rows: 1
@@ -924,7 +926,10 @@ because each of them builds the whole testbench.
      - The line before and after the fault.
    * - ``test``
      - ``unit:<name>`` runs ``make unit-<name>``. ``top:<a>+<b>`` runs
-       ``make run-<a>`` and then ``make run-<b>``.
+       ``make run-<a>`` and then ``make run-<b>`` on a testbench built
+       without coverage. ``train:<a>`` does the same on a build with
+       ``GLY_TRAINING_ONLY`` defined, which holds the smoke, leveling, gate
+       and target tests only.
    * - ``context``
      - The nearest code line above, which tells repeated lines apart.
 
@@ -950,8 +955,10 @@ on the distance to the recorded line.
    * - ``killed``
      - The test failed: a failed count, a ``FAIL`` line, an assertion or the
        testbench watchdog.
-   * - ``equivalent``
-     - The row is waived and its eqy proof passed.
+   * - ``proved equivalent``
+     - The row's equivalence proof passed.
+   * - ``waived``
+     - The test passed and ``dv/mutants/waivers.tsv`` waives the row.
    * - ``survived``
      - The test passed.
    * - ``no-build``
@@ -960,20 +967,35 @@ on the distance to the recorded line.
      - The wall-clock limit of the row was reached (``--timeout``, 2,400 s
        by default).
    * - ``error``
-     - The test exited with an error but printed no test failure.
+     - The test exited with an error but printed no test failure, the build
+       does not hold the test, or the test kind is unknown.
    * - ``line-gone``, ``ambiguous``
      - The old text is not found, or is found more than once without a
        context or distance to choose by.
    * - ``proof-fail``, ``proof-unknown``, ``proof-error``, ``no-proof``
-     - The waiver's proof did not pass or is missing.
+     - The row's proof did not pass, did not decide, or is missing.
 
-Only ``killed`` and ``equivalent`` pass, so the target fails on every other
-verdict, except a ``survived`` row that the known-issues list names in a
-bullet starting ``Mutant row <id> survives``. Such a row is reported and
-counted apart, the way a listed test failure is. At most two rows are waived. Each waiver in
-``dv/mutants/waivers.tsv`` gives the row, its eqy script in
-``dv/mutants/eqy`` and the reason. The proof reads the tree's ``rtl`` as
-gold and the mutated copy as gate, and it runs in place of the test.
+Only ``killed``, ``proved equivalent`` and ``waived`` pass. The target fails
+on every other verdict, a survivor that is neither proved nor waived among
+them, and the summary counts the three passing verdicts apart. A row with a
+proof is resolved without a test. Each line of ``dv/mutants/proofs.tsv``
+gives the row, its proof and the reason. A waiver is for a survivor that has
+neither a catching test nor a proof. At most two rows are waived, each with
+its reason in ``dv/mutants/waivers.tsv``, and none is waived at present.
+
+=====  =========================================  ==============================
+Row    Proof                                      Method
+=====  =========================================  ==============================
+8      ``dv/mutants/eqy/cmd_pairs_last.eqy``      eqy, one rank of two groups
+12     ``dv/mutants/eqy/cmp_lat_lanes.eqy``       eqy, eight lanes
+15     ``dv/mutants/equiv/eye_finishing.sby``     SymbiYosys k-induction, below
+28     ``dv/mutants/equiv/lvl_restore_wait.ys``   yosys equivalence passes, below
+=====  =========================================  ==============================
+
+An eqy proof reads the tree's ``rtl`` as gold and the mutated copy as gate.
+Its sat strategy (the yosys equivalence passes with five clocks of history)
+closes every partition of both rows, and abc pdr takes any partition that
+it leaves open.
 
 Rows 21 and 23 are caught by the sequencer unit testbench (see "Sequencer
 unit testbench"). With the fault of row 21, the gap is not reloaded at a
@@ -996,9 +1018,9 @@ before it is read (``finishing`` in ``gly_eye``, ``restore_wait`` in
 ``gly_lvl``). They are proved equivalent with the yosys equivalence passes,
 not with eqy, because eqy cuts its partitions at the matched state registers
 and starts unmatched registers from free values, so it cannot show that a
-flag's value after reset is never read. ``dv/mutants/equiv/prove.py <id>
-<script>`` applies the row to a copy of the unit, renames the copy's modules
-and runs the script of ``dv/mutants/equiv`` on the tree and the copy. Every
+flag's value after reset is never read. For these two the runner renames
+the modules of the mutated unit with a ``_mut`` suffix and runs the script
+on the tree (``gold/``) and the renamed copy (``gate/``). Every
 signal of the same name, every port among them, is matched except the
 changed flag (and, in ``gly_eye``, its name at the Vref port). Both proofs
 hold for copies that leave power-up in the same state.
@@ -1029,7 +1051,5 @@ induction reaches unreachable states with a group index past the arrays,
 whose reads the two copies resolve differently. The row 28 script fails rows
 25, 26 and 27 and a copy in which the halt drop clears ``restore_wait``. The
 row 15 file finds counterexamples for row 14 and for a copy in which a step
-start sets ``finishing``, and does not close on rows 13 and 16. These proofs
-are not waivers, because rows 8 and 12 hold the two allowed, so
-``make mutants`` still reports rows 15 and 28 as survivors and the proofs
-are run by hand.
+start sets ``finishing``, and does not close on rows 13 and 16. A proof that
+fails, does not decide or runs out of time fails the target.

@@ -4,7 +4,8 @@
 draw UNIT COUNT TEST [SEED]          appends COUNT rows for UNIT to dv/mutants/mutants.tsv
 locate                               finds each row's text again and updates its file and line
 run [--jobs N] [--threads N] [--timeout S] [ID ...]
-                                     applies each row to a copy of the tree and runs its test
+                                     applies each row to a copy of the tree and runs its test,
+                                     or its equivalence proof where dv/mutants/proofs.tsv names one
 """
 import argparse
 import os
@@ -19,6 +20,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "context"]
 WAIVER_LIMIT = 2
@@ -83,18 +85,18 @@ def write_table(rows):
         handle.writelines(lines)
 
 
-def read_waivers():
-    waivers = {}
-    if os.path.exists(WAIVERS):
-        with open(WAIVERS) as handle:
-            for text in handle:
-                if not text.strip() or text.startswith("#"):
-                    continue
-                fields = text.rstrip("\n").split("\t")
-                if len(fields) != 3:
-                    sys.exit(f"mutants: unparsed waiver line: {text.rstrip()}")
-                waivers[fields[0]] = {"proof": fields[1], "reason": fields[2]}
-    return waivers
+def read_rows(path, names):
+    """Rows of a side table keyed by mutant id; a missing file is an error."""
+    found = {}
+    with open(path) as handle:
+        for text in handle:
+            if not text.strip() or text.startswith("#"):
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) != len(names) + 1 or not all(f.strip() for f in fields):
+                sys.exit(f"mutants: unparsed line in {os.path.relpath(path, ROOT)}: {text.rstrip()}")
+            found[fields[0]] = dict(zip(names, fields[1:]))
+    return found
 
 
 def unit_files(unit):
@@ -284,49 +286,104 @@ def build_logs(tree):
     return text
 
 
+# make options of each kind of test: the top-level builds leave out coverage,
+# and a train: row builds only the training tests
+TEST_KINDS = {
+    "unit": ("unit-", []),
+    "top": ("run-", ["COV_FLAGS="]),
+    "train": ("run-", ["COV_FLAGS=", "TB_OPTIONS=+define+GLY_TRAINING_ONLY"]),
+}
+
+
 def run_test(tree, row, env, deadline):
     kind, names = row["test"].split(":")
-    targets = [f"unit-{n}" if kind == "unit" else f"run-{n}" for n in names.split("+")]
-    for target in targets:
+    if kind not in TEST_KINDS:
+        return "error", row["test"]
+    prefix, options = TEST_KINDS[kind]
+    for name in names.split("+"):
+        target = prefix + name
         left = deadline - time.monotonic()
         code, out = command(["make", "-s", "-C", tree, "BUILD=build", f"JOBS={env['OMP_NUM_THREADS']}",
-                             target], tree, env, max(1, left))
+                             *options, target], tree, env, max(1, left))
         with open(os.path.join(tree, "mutant.log"), "a") as handle:
             handle.write(f"make {target}: exit {code}\n{out}")
         if code is None:
             return "timeout", target
         if BUILD_ERROR.search(out) or BUILD_ERROR.search(build_logs(tree)):
             return "no-build", target
+        log = os.path.join(tree, "build", "test", f"{name}.log")
+        if prefix == "run-" and os.path.exists(log):
+            with open(log, errors="replace") as handle:
+                if f"unknown test {name}" in handle.read():
+                    return "error", target
         if code != 0:
             return ("killed", target) if TEST_FAILURE.search(out) else ("error", target)
     return "survived", row["test"]
 
 
-def run_proof(tree, row, proof, env, deadline):
-    source = os.path.join(ROOT, proof)
+def mutated_unit(tree, row, folder):
+    """The unit's files from the mutated copy, its modules renamed with a _mut suffix."""
+    rename = re.compile(rf"\b(gly_{row['unit']}\w*)\b")
+    os.makedirs(folder)
+    for name in unit_files(row["unit"]):
+        with open(os.path.join(tree, name)) as handle:
+            text = handle.read()
+        with open(os.path.join(folder, rename.sub(r"\1_mut", os.path.basename(name))), "w") as handle:
+            handle.write(rename.sub(r"\1_mut", text))
+
+
+def proof_status(work, script, code, out):
+    """The tool's own verdict word; a pass needs exit 0 as well."""
+    if script.endswith(".eqy"):
+        found = [w for w in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT") if os.path.exists(os.path.join(work, "run", w))]
+        status = (found or ["ERROR"])[0]
+    elif script.endswith(".sby"):
+        path = os.path.join(work, os.path.splitext(os.path.basename(script))[0], "status")
+        with open(path) if os.path.exists(path) else open(os.devnull) as handle:
+            status = (handle.read().split() or ["ERROR"])[0]
+    else:
+        proven = re.search(r"Of those cells \d+ are proven and (\d+) are unproven", out)
+        if proven and proven.group(1) == "0" and "Equivalence successfully proven!" in out:
+            status = "PASS"
+        else:
+            status = "FAIL" if proven else "ERROR"
+    return status if code == 0 or status != "PASS" else "ERROR"
+
+
+def run_proof(tree, row, script, env, deadline):
+    """Gold is the tree's rtl, gate the mutated copy: whole for eqy, renamed unit files otherwise."""
+    source = os.path.join(ROOT, script)
     if not os.path.exists(source):
-        return "no-proof", proof
+        return "no-proof", script
     work = os.path.join(tree, "proof")
     os.makedirs(work)
     os.symlink(os.path.join(ROOT, "rtl"), os.path.join(work, "gold"))
-    os.symlink(os.path.join(tree, "rtl"), os.path.join(work, "gate"))
-    shutil.copy(source, work)
-    code, out = command(["eqy", "-f", "-j", env["OMP_NUM_THREADS"], "-d", "run", os.path.basename(proof)],
-                        work, env, max(1, deadline - time.monotonic()))
+    threads = env["OMP_NUM_THREADS"]
+    if script.endswith(".eqy"):
+        os.symlink(os.path.join(tree, "rtl"), os.path.join(work, "gate"))
+        shutil.copy(source, work)
+        args = ["eqy", "-f", "-j", threads, "-d", "run", os.path.basename(script)]
+    elif script.endswith(".sby"):
+        mutated_unit(tree, row, os.path.join(work, "gate"))
+        for name in os.listdir(os.path.dirname(source)):
+            if name.endswith(".sv") or name == os.path.basename(script):
+                shutil.copy(os.path.join(os.path.dirname(source), name), work)
+        args = ["sby", "-f", "-j", threads, os.path.basename(script)]
+    elif script.endswith(".ys"):
+        mutated_unit(tree, row, os.path.join(work, "gate"))
+        args = ["yosys", "-l", "proof.log", "-s", source]
+    else:
+        return "no-proof", script
+    code, out = command(args, work, env, max(1, deadline - time.monotonic()))
     with open(os.path.join(tree, "mutant.log"), "a") as handle:
-        handle.write(f"eqy {proof}: exit {code}\n{out}")
-    status = "ERROR"
-    for word in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT"):
-        if os.path.exists(os.path.join(work, "run", word)):
-            status = word
+        handle.write(f"{args[0]} {script}: exit {code}\n{out}")
     if code is None:
-        return "timeout", proof
-    if code == 0 and status == "PASS":
-        return "equivalent", proof
-    return f"proof-{status.lower()}", proof
+        return "timeout", script
+    status = proof_status(work, script, code, out)
+    return ("equivalent", script) if status == "PASS" else (f"proof-{status.lower()}", script)
 
 
-def run_one(row, place, waiver, threads, timeout):
+def run_one(row, place, proof, threads, timeout):
     start = time.monotonic()
     if not isinstance(place, tuple):
         return row, place, "", 0.0
@@ -335,20 +392,11 @@ def run_one(row, place, waiver, threads, timeout):
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     env.update(OMP_NUM_THREADS=str(threads), TMPDIR=os.environ.get("TMPDIR", "/tmp"))
     deadline = start + timeout
-    if waiver:
-        verdict, what = run_proof(tree, row, waiver["proof"], env, deadline)
+    if proof:
+        verdict, what = run_proof(tree, row, proof["proof"], env, deadline)
     else:
         verdict, what = run_test(tree, row, env, deadline)
     return row, verdict, what, time.monotonic() - start
-
-
-# a survivor listed in the known issues is reported but does not fail the run
-KNOWN = re.compile(r"^\* Mutant row (\d+) survives", re.M)
-
-
-def read_known():
-    with open(os.path.join(ROOT, "doc", "known_issues.rst")) as handle:
-        return set(KNOWN.findall(handle.read()))
 
 
 def memory_jobs(requested):
@@ -368,13 +416,18 @@ def run(argv):
     options = parser.parse_args(argv)
 
     all_rows = read_table()
-    waivers = read_waivers()
-    known = read_known()
+    proofs = read_rows(PROOFS, ["proof", "reason"])
+    waivers = read_rows(WAIVERS, ["reason"])
     if not all_rows:
         print("mutants: 0 passed, 1 failed (empty table)")
         return 1
     if len(waivers) > WAIVER_LIMIT:
         print(f"mutants: 0 passed, 1 failed (more than {WAIVER_LIMIT} waivers)")
+        return 1
+    ids = {r["id"] for r in all_rows}
+    stray = sorted((set(proofs) | set(waivers)) - ids) + sorted(set(proofs) & set(waivers))
+    if stray:
+        print(f"mutants: 0 passed, 1 failed (proof or waiver of no row, or both for one row: {' '.join(stray)})")
         return 1
     places = locate_all(all_rows)
     rows = [r for r in all_rows if not options.ids or r["id"] in options.ids]
@@ -385,21 +438,24 @@ def run(argv):
     units = sorted({r["unit"] for r in all_rows})
     control = sum(1 for r in all_rows if r["class"] == "control")
     print(f"table: {len(all_rows)} rows, {len(units)} units ({' '.join(units)}),"
-          f" {control} control, {len(all_rows) - control} data, {len(waivers)} waived")
+          f" {control} control, {len(all_rows) - control} data,"
+          f" {len(proofs)} with an equivalence proof, {len(waivers)} waived")
 
-    # top-level rows build the whole testbench, so they start first
-    rows.sort(key=lambda r: (not r["test"].startswith("top:"), int(r["id"])))
+    # top-level rows build the whole testbench, so they start first and take
+    # the compile threads that the cores leave over at one per other job
+    top = lambda r: not r["test"].startswith("unit:") and r["id"] not in proofs
+    rows.sort(key=lambda r: (not top(r), int(r["id"])))
+    cores = os.cpu_count() or 1
     jobs = memory_jobs(options.jobs)
-    threads = options.threads or max(1, (os.cpu_count() or 1) // jobs)
+    threads = options.threads or max(1, cores // jobs)
+    tops = sum(1 for r in rows if top(r))
+    top_threads = options.threads or max(threads, (cores - (jobs - min(jobs, tops))) // max(1, min(jobs, tops)))
     os.makedirs(WORK, exist_ok=True)
     start = time.monotonic()
-    passed = 0
-    failed = 0
-    listed = 0
     results = []
     with ThreadPoolExecutor(jobs) as pool:
-        futures = [pool.submit(run_one, r, places[r["id"]], waivers.get(r["id"]), threads, options.timeout)
-                   for r in rows]
+        futures = [pool.submit(run_one, r, places[r["id"]], proofs.get(r["id"]),
+                               top_threads if top(r) else threads, options.timeout) for r in rows]
         for future in futures:
             row, verdict, what, seconds = future.result()
             results.append((int(row["id"]), row, verdict, what, seconds))
@@ -409,28 +465,33 @@ def run(argv):
     for index, (key, row, verdict, what, seconds) in enumerate(results):
         if verdict == "no-build":
             print(f"mutant {key}: no build beside other jobs, built again alone")
-            row, verdict, what, again = run_one(row, places[row["id"]], waivers.get(row["id"]),
-                                                os.cpu_count() or 1, options.timeout)
+            row, verdict, what, again = run_one(row, places[row["id"]], proofs.get(row["id"]),
+                                                cores, options.timeout)
             results[index] = (key, row, verdict, what, seconds + again)
+
+    counts = {"killed": 0, "proved equivalent": 0, "waived": 0, "failed": 0}
     for _, row, verdict, what, seconds in sorted(results, key=lambda item: item[0]):
-        good = verdict == "killed" or verdict == "equivalent"
-        if verdict == "survived" and row["id"] in known:
-            verdict = "survived (listed in the known issues)"
-            listed += 1
-        else:
-            passed += good
-            failed += not good
-        note = f" ({waivers[row['id']]['reason']})" if verdict == "equivalent" else ""
+        note = ""
+        if verdict == "equivalent":
+            verdict = "proved equivalent"
+            note = f" ({proofs[row['id']]['reason']})"
+        elif verdict == "survived" and row["id"] in waivers:
+            verdict = "waived"
+            note = f" ({waivers[row['id']]['reason']})"
+        counts[verdict if verdict in counts else "failed"] += 1
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']}"
               f" {verdict} by {what or '-'}, {seconds:.0f} s{note}")
         if verdict == "no-build":
             with open(os.path.join(WORK, row["id"], "mutant.log"), errors="replace") as handle:
                 errors = [t for t in handle.read().splitlines() if BUILD_ERROR.search(t) or "rror" in t]
             print("\n".join(f"  {t}" for t in errors[:8]))
-    print(f"mutants: wall-clock {time.monotonic() - start:.0f} s with {jobs} jobs of {threads} threads")
-    print(f"mutants: known survivors, run and listed in doc/known_issues.rst: {listed}")
-    print(f"mutants: {passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    print(f"mutants: wall-clock {time.monotonic() - start:.0f} s with {jobs} jobs,"
+          f" {top_threads} compile threads for a top-level row and {threads} for others")
+    print(f"mutants: {counts['killed']} killed, {counts['proved equivalent']} proved equivalent,"
+          f" {counts['waived']} waived, {counts['failed']} neither")
+    passed = len(results) - counts["failed"]
+    print(f"mutants: {passed} passed, {counts['failed']} failed")
+    return 0 if counts["failed"] == 0 else 1
 
 
 if __name__ == "__main__":

@@ -9,6 +9,12 @@ read_slang --allow-toplevel-iface-ports gate/gly_pkg.sv gate/gly_cfg_if.sv gate/
 prep -top gly_cmd
 memory_map
 
+# the sat strategy closes most partitions inside one yosys process, and pdr
+# takes the ones that it leaves open
+[strategy sat]
+use sat
+depth 5
+
 [strategy pdr]
 use sby
 engine abc pdr
