@@ -271,7 +271,6 @@ Field                     Meaning                                    Default
 ``osc_fault_rank``        rank whose next latched count is replaced  -1 (none)
 ``osc_fault_group``       group whose count is replaced              0
 ``osc_fault_count``       count latched in its place                 0
-``strict_rows``           row errors are reported                    0
 ========================  =========================================  ==================
 
 The read eye width at Vref code ``v`` is
@@ -418,10 +417,36 @@ run, ``osc_fault_rank`` returns to -1 and ``osc_fault_cycle`` holds the clock
 of the latch.
 
 ACT opens a row, PRE closes one bank and PRE with bank 31 and ``col[10]``
-set closes all banks of the rank. With ``strict_rows`` set, an ACT to an open
-bank and a RD or WR to a closed bank are reported as errors. Without it they
-are ignored (a WR to a closed bank is dropped). The DRAM is outside the
-block's reset, so rows and modes survive a reset of the block.
+set closes all banks of the rank. A WR stores its burst in the row that was
+open when the command arrived. In a leveling mode a WR is a strobe and stores
+nothing. The DRAM is outside the block's reset, so rows and modes survive a
+reset of the block.
+
+The DRAM model checks every command it receives, from the block or from the
+controller, against the rules below, in clocks of acceptance. A broken rule is
+reported as a testbench error, so it fails any test. The timing figures are
+those of the controller model, which meets them by holding ``cmd_ready`` low,
+so a report names either a command that the controller should not have
+accepted or a row or mode that the block got wrong.
+
+==========================  ===================================================
+Command                     Reported when
+==========================  ===================================================
+ACT                         the bank has an open row, or fewer than
+                            ``pre_to_act`` clocks have passed since the bank's
+                            last PRE
+RD, WR                      the bank is closed, or fewer than ``act_to_rd``
+                            clocks have passed since its ACT (a WR in a
+                            leveling mode is exempt, because it is a strobe)
+RD, MRR                     its burst starts before the previous burst on the
+                            bus has ended, plus ``rank_gap`` beats when the
+                            rank changes
+ACT, RD, MRR                the rank is in a leveling mode, which takes only
+                            strobes, mode-register writes and precharges
+==========================  ===================================================
+
+A PRE to a closed bank is allowed and restarts ``pre_to_act``. Refresh is
+not seen by the DRAM model and is not checked there.
 
 Controller model
 ----------------

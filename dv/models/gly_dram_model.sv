@@ -23,12 +23,21 @@ module gly_dram_model
 
   typedef logic [LANES-1:0][BEATS-1:0] burst_t;
 
+  // far enough in the past that no timing rule reaches it
+  localparam longint NEVER = -(64'sd1 <<< 40);
+
   gly_chan chan;
+  gly_ctrl_cfg ctrl;
   gly_rng rng;
 
   logic [7:0] mode_reg[CHAN_RANKS][256];
   logic bank_open[CHAN_RANKS][CHAN_BANKS];
   logic [ROW_W-1:0] open_row[CHAN_RANKS][CHAN_BANKS];
+  longint act_at[CHAN_RANKS][CHAN_BANKS];
+  longint pre_at[CHAN_RANKS][CHAN_BANKS];
+  longint read_end;
+  int read_rank;
+  logic [ROW_W-1:0] write_row[longint unsigned];
   logic [7:0] lfsr0[CHAN_RANKS];
   logic [7:0] lfsr1[CHAN_RANKS];
   logic osc_running[CHAN_RANKS];
@@ -46,6 +55,8 @@ module gly_dram_model
       for (int b = 0; b < CHAN_BANKS; b++) begin
         bank_open[r][b] = 1'b0;
         open_row[r][b]  = '0;
+        act_at[r][b] = NEVER;
+        pre_at[r][b] = NEVER;
       end
       lfsr0[r] = 8'h01;
       lfsr1[r] = 8'h01;
@@ -54,6 +65,8 @@ module gly_dram_model
       osc_done[r] = 0;
       for (int g = 0; g < CHAN_GROUPS; g++) osc_value[r][g] = '0;
     end
+    read_end = NEVER;
+    read_rank = 0;
     next_burst = '0;
     next_data  = '0;
     burst = '0;
@@ -112,28 +125,60 @@ module gly_dram_model
     longint unsigned key;
     int rank;
     rank = int'(c.rank);
-    if (mode_reg[rank][MR_PAT_MODE][0]) begin
-      if (chan.strict_rows && !bank_open[rank][c.bank])
-        report($sformatf("pattern RD to closed bank %0d of rank %0d", c.bank, rank));
-      return pattern_burst(rank);
-    end
-    if (!bank_open[rank][c.bank]) begin
-      if (chan.strict_rows) report($sformatf("RD to closed bank %0d of rank %0d", c.bank, rank));
-      return random_burst();
-    end
+    if (mode_reg[rank][MR_PAT_MODE][0]) return pattern_burst(rank);
+    if (!bank_open[rank][c.bank]) return random_burst();
     key = store_key(rank, int'(c.bank), open_row[rank][c.bank], c.col);
     if (store.exists(key)) return store[key];
     return random_burst();
   endfunction
 
+  // the row was taken when the WR arrived, the data lands a clock later
   function automatic void array_write(gly_mem_cmd_t c, burst_t data);
+    if (!write_row.exists(c.cycle)) return;
+    store[store_key(int'(c.rank), int'(c.bank), write_row[c.cycle], c.col)] = data;
+    write_row.delete(c.cycle);
+  endfunction
+
+  // command rules, in the clocks of acceptance
+  function automatic void check(gly_mem_cmd_t c);
     int rank;
+    longint at;
+    longint first_beat;
+    longint gap;
+    string name;
     rank = int'(c.rank);
-    if (!bank_open[rank][c.bank]) begin
-      if (chan.strict_rows) report($sformatf("WR to closed bank %0d of rank %0d", c.bank, rank));
-      return;
+    at = longint'(c.cycle);
+    name = $sformatf("%s to bank %0d of rank %0d", c.kind.name(), c.bank, rank);
+
+    // a leveling mode takes strobes, mode registers and precharges only
+    if (leveling(rank) != 2'(LEVEL_OFF) && c.kind inside {CMD_ACT, CMD_RD, CMD_MRR})
+      report($sformatf("%s in leveling mode", name));
+
+    case (c.kind)
+      CMD_ACT: begin
+        if (bank_open[rank][c.bank]) report($sformatf("%s, row %0h open", name, open_row[rank][c.bank]));
+        if (at < pre_at[rank][c.bank] + longint'(ctrl.pre_to_act))
+          report($sformatf("%s %0d clocks after PRE", name, at - pre_at[rank][c.bank]));
+      end
+      CMD_RD, CMD_WR: begin
+        if (c.kind == CMD_WR && leveling(rank) != 2'(LEVEL_OFF)) return;
+        if (!bank_open[rank][c.bank]) report($sformatf("%s, bank closed", name));
+        else if (at < act_at[rank][c.bank] + longint'(ctrl.act_to_rd))
+          report($sformatf("%s %0d clocks after ACT", name, at - act_at[rank][c.bank]));
+      end
+      default: ;
+    endcase
+
+    // read bursts on the shared bus
+    if (c.kind inside {CMD_RD, CMD_MRR}) begin
+      first_beat = at * longint'(BEATS) + longint'(chan.latency[rank]);
+      gap = (rank != read_rank) ? longint'(ctrl.rank_gap) : 0;
+      if (first_beat < read_end + gap)
+        report($sformatf("%s, burst %0d beats into the previous one", name,
+                         read_end + gap - first_beat));
+      read_end = first_beat + longint'(BEATS);
+      read_rank = rank;
     end
-    store[store_key(rank, int'(c.bank), open_row[rank][c.bank], c.col)] = data;
   endfunction
 
   function automatic void mode_write(gly_mem_cmd_t c);
@@ -157,16 +202,24 @@ module gly_dram_model
   function automatic void execute(gly_mem_cmd_t c);
     int rank;
     rank = int'(c.rank);
+    if (ctrl != null) check(c);
     case (c.kind)
       CMD_ACT: begin
-        if (chan.strict_rows && bank_open[rank][c.bank])
-          report($sformatf("ACT to open bank %0d of rank %0d", c.bank, rank));
         bank_open[rank][c.bank] = 1'b1;
         open_row[rank][c.bank]  = c.row;
+        act_at[rank][c.bank] = longint'(c.cycle);
       end
       CMD_PRE: begin
-        if (is_precharge_all(c)) for (int b = 0; b < CHAN_BANKS; b++) bank_open[rank][b] = 1'b0;
-        else bank_open[rank][c.bank] = 1'b0;
+        for (int b = 0; b < CHAN_BANKS; b++) begin
+          if (is_precharge_all(c) || b == int'(c.bank)) begin
+            bank_open[rank][b] = 1'b0;
+            pre_at[rank][b] = longint'(c.cycle);
+          end
+        end
+      end
+      CMD_WR: begin
+        if (leveling(rank) == 2'(LEVEL_OFF) && bank_open[rank][c.bank])
+          write_row[c.cycle] = open_row[rank][c.bank];
       end
       CMD_RD: begin
         next_burst = c;

@@ -158,7 +158,6 @@ package gly_tb_pkg;
     int osc_fault_count;
     longint unsigned osc_fault_cycle;
 
-    bit strict_rows;
 
     function new(int unsigned channel_seed, int rank_count, int group_count, int bits_per_group,
                  int fine_bits);
@@ -191,7 +190,6 @@ package gly_tb_pkg;
       osc_fault_group = 0;
       osc_fault_count = 0;
       osc_fault_cycle = 0;
-      strict_rows = 0;
 
       for (int r = 0; r < CHAN_RANKS; r++) begin
         latency[r] = 0;

@@ -366,6 +366,7 @@ module gly_tb
     u_ctrl.cfg = ctrl;
     u_ctrl.chan = chan;
     u_dram.chan = chan;
+    u_dram.ctrl = ctrl;
     u_slice.chan = chan;
     fw_defaults();
 

@@ -230,7 +230,6 @@
     real worst;
 
     chan.randomize_target(1.0, 3.0, 0.4, 0.6, 3);
-    chan.strict_rows = 1;
     ver_backpressure();
     ver_setup(.n(4), .pat_rd(1));
     steps = '{STEP_TABLE, STEP_READ_EYE};

@@ -69,7 +69,6 @@
     int writes;
 
     chan.randomize_target(1.0, 3.0, 0.4, 0.6, 3);
-    chan.strict_rows = 1;
     ver_write_setup();
     steps = '{STEP_TABLE, STEP_WRITE_EYE, STEP_WRITE_EYE};
     ver_program(steps);
