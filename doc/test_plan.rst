@@ -903,9 +903,10 @@ faults are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv`` is
 applied to its own copy of the tree under ``build/mutants/<id>``, never to
 the product, and that copy runs the row's catching test only, or the row's
 equivalence proof where ``dv/mutants/proofs.tsv`` names one. Rows run in
-parallel, ``JOBS`` at a time. The rows with a top-level test start first
-because each of them builds a testbench of the whole block, and they take
-the compile threads that the other jobs leave over at one thread each.
+parallel, ``JOBS`` at a time (fewer when memory is short, 3 GB a job). The
+rows with a top-level test start first because each of them builds a
+testbench of the whole block, and they share the cores as compile threads.
+Every other row compiles with the cores divided by the jobs.
 
 .. list-table::
    :header-rows: 1

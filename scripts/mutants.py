@@ -441,15 +441,16 @@ def run(argv):
           f" {control} control, {len(all_rows) - control} data,"
           f" {len(proofs)} with an equivalence proof, {len(waivers)} waived")
 
-    # top-level rows build the whole testbench, so they start first and take
-    # the compile threads that the cores leave over at one per other job
+    # top-level rows build the whole testbench, so they start first and share
+    # the cores between them; the short unit rows beside them oversubscribe
+    # the cores only for the first minutes
     top = lambda r: not r["test"].startswith("unit:") and r["id"] not in proofs
     rows.sort(key=lambda r: (not top(r), int(r["id"])))
     cores = os.cpu_count() or 1
     jobs = memory_jobs(options.jobs)
     threads = options.threads or max(1, cores // jobs)
     tops = sum(1 for r in rows if top(r))
-    top_threads = options.threads or max(threads, (cores - (jobs - min(jobs, tops))) // max(1, min(jobs, tops)))
+    top_threads = options.threads or max(threads, cores // max(1, min(jobs, tops)))
     os.makedirs(WORK, exist_ok=True)
     start = time.monotonic()
     results = []
