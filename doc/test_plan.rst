@@ -11,9 +11,14 @@ active in every test.
 Every test is self-checking, runs on a fixed seed with controller backpressure
 on, and ends with one summary line (``SUMMARY <name>: ...``) followed by
 ``TEST <name> PASSED`` or ``TEST <name> FAILED``. A test fails when any check
-of its own, any bound checker or any command stream check fails. Every run
-starts from random initial state (``+verilator+rand+reset+2``) with a
-Verilator seed of its own, drawn from the test name.
+of its own, any bound checker, any command stream check or the DRAM model's
+command check fails. The DRAM model reports every command that breaks the
+controller's timing (``act_to_rd``, ``pre_to_act``, read bursts on the bus),
+an ACT to an open bank, a RD or WR to a closed bank, and an ACT, RD or MRR
+while the rank is in a leveling mode (see "DRAM model" in the testbench
+description). Every run starts from random initial state
+(``+verilator+rand+reset+2``) with a Verilator seed of its own, drawn from
+the test name.
 
 Running
 -------
@@ -271,8 +276,8 @@ Main path and robustness
        and the rerun meets the target.
    * - ``reset_mid_sweep``
      - Reset for 3 clocks during a read pass with ``PAT_RD`` = 1, the row
-       open and the DRAM in pattern mode. The DRAM reports any ACT to an
-       open bank.
+       open and the DRAM in pattern mode. The DRAM model's command check
+       reports an ACT of the rerun to the bank left open.
      - A read of ``ID`` starting in the first cycle after reset returns the
        ID without error. Codes at reset values. After reprogramming, a full
        rerun ends ``OK`` and meets the target.
