@@ -104,8 +104,12 @@ Weaknesses
   so their coverage is not measured.
 * The corner builds of the test target use four groups and train two
   channels each.
-* A full ``make mutants`` builds the whole testbench once for each of its five
-  top-level rows, which sets its run time.
+* The run time of ``make mutants`` is set by its 24 unit rows, each of which
+  builds and runs its unit testbench (about 2 to 5 CPU-minutes a row, taken
+  on a loaded machine). The two top-level rows build the training-only
+  testbench without coverage (about 6 CPU-minutes each) and run ``smoke``.
+  The time of a whole CI run after these changes is an estimate, not a
+  measurement.
 * The ``phyupd_ack`` input and the ledger head feed several thousand flop
   enables. After placement of the layout build their paths have 992 ps and
   895 ps of setup slack at the slow corner. In the default build they are
@@ -145,6 +149,9 @@ Weaknesses
 * ``RESULT`` status 3 (clamped) is specified but no step writes it.
 * On a stop, gly_cmd presents the precharge of an open row without the WAIT
   of the entry before it and before that entry's reads are compared.
+* The controller model programs no row active time (tRAS) and no read to
+  precharge time, so neither is enforced by ``cmd_ready`` nor checked by the
+  DRAM model. Refresh is not seen by the DRAM model either.
 * The job port's accepted, accepted-kind and ledger-empty outputs feed no
   unit. A lint waiver covers them.
 * gly_cmd holds about 610 lines of logic, past the split size of the coding
