@@ -105,11 +105,15 @@ Weaknesses
 * The corner builds of the test target use four groups and train two
   channels each.
 * The run time of ``make mutants`` is set by its 24 unit rows, each of which
-  builds and runs its unit testbench (about 2 to 5 CPU-minutes a row, taken
-  on a loaded machine). The two top-level rows build the training-only
-  testbench without coverage (about 6 CPU-minutes each) and run ``smoke``.
-  The time of a whole CI run after these changes is an estimate, not a
-  measurement.
+  builds and runs every configuration of its unit testbench with coverage
+  (about 6 CPU-minutes a row, measured on a loaded machine). The two
+  top-level rows build the training-only testbench without coverage (about
+  6 CPU-minutes each) and run ``smoke``. The time of a whole CI run after
+  these changes is estimated from CPU times, not measured. The estimate is
+  about 35 minutes on 8 cores and 120 to 165 minutes on 2 cores, so the CI
+  limit of 120 minutes on a 2-core machine is not shown to be met. Running
+  each unit row on one configuration that catches it, without coverage,
+  would shorten the unit rows but has not been tried.
 * The ``phyupd_ack`` input and the ledger head feed several thousand flop
   enables. After placement of the layout build their paths have 992 ps and
   895 ps of setup slack at the slow corner. In the default build they are
