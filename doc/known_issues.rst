@@ -156,11 +156,11 @@ Weaknesses
 * The controller model programs no row active time (tRAS) and no read to
   precharge time, so neither is enforced by ``cmd_ready`` nor checked by the
   DRAM model. Refresh is not seen by the DRAM model either.
-* The DRAM model's command check was run on a copy with faults planted in
-  the controller model and the firmware table. The ``pre_to_act``, ``act_to_rd``,
-  open-bank and leveling-mode rules fired. The read-burst overlap rule did
-  not, because no test of those builds switches ranks within a burst, and
-  the closed-bank rule was not probed.
+* The DRAM model's command check was run on copies with faults planted in
+  the controller model and the firmware table. The ``pre_to_act``,
+  ``act_to_rd``, open-bank, closed-bank and leveling-mode rules fired. The
+  read-burst overlap rule did not, because no test of those builds switches
+  ranks within a burst.
 * The job port's accepted, accepted-kind and ledger-empty outputs feed no
   unit. A lint waiver covers them.
 * gly_cmd holds about 610 lines of logic, past the split size of the coding
