@@ -5,10 +5,8 @@ This list holds every test that runs and fails, every target of the
 requirements that is not met (with its best measured figure), every feature
 that is not built yet, and every weakness found by reasoning or by a probe.
 A failing test is listed as a bullet that starts with its name in literal
-text followed by the word fails, and a surviving mutant as a bullet that
-starts with ``Mutant row`` and its number followed by the word survives. The
-test and mutant targets read these bullets, run the test or the mutant, and
-report the failure without failing the run.
+text followed by the word fails. The test target reads these bullets, runs
+the test, and reports the failure without failing the run.
 
 Failing tests
 -------------
@@ -34,21 +32,6 @@ Failing tests
   started within one step of the channel's centre. Every code ends within one
   step of the centre at hand-off, but the test allows a code that starts that
   close to move by one step at most.
-
-Surviving mutants
------------------
-
-These mutants are deliberate test bugs, applied to a copy of the tree.
-
-* Mutant row 15 survives: it changes the reset value of the eye engine's
-  finishing flag, which a step start writes before it is read. A
-  SymbiYosys proof by k-induction at two ranks of 16 groups shows it
-  equivalent, and ``make mutants`` runs that proof, but both waivers allowed
-  are taken by rows 8 and 12.
-* Mutant row 28 survives: it changes the reset value of the leveling engine's
-  restore flag, which the halt drop writes before it is read. The yosys
-  equivalence passes prove it equivalent at the default parameters, and
-  ``make mutants`` runs that proof, but both waivers allowed are taken.
 
 Features not built
 ------------------
@@ -121,8 +104,16 @@ Weaknesses
   so their coverage is not measured.
 * The corner builds of the test target use four groups and train two
   channels each.
-* A full ``make mutants`` builds the whole testbench once for each of its five
-  top-level rows, which sets its run time.
+* The run time of ``make mutants`` is set by its 24 unit rows, each of which
+  builds and runs every configuration of its unit testbench with coverage
+  (about 6 CPU-minutes a row, measured on a loaded machine). The two
+  top-level rows build the training-only testbench without coverage (about
+  6 CPU-minutes each) and run ``smoke``. The time of a whole CI run after
+  these changes is estimated from CPU times, not measured. The estimate is
+  about 35 minutes on 8 cores and 120 to 165 minutes on 2 cores, so the CI
+  limit of 120 minutes on a 2-core machine is not shown to be met. Running
+  each unit row on one configuration that catches it, without coverage,
+  would shorten the unit rows but has not been tried.
 * The ``phyupd_ack`` input and the ledger head feed several thousand flop
   enables. After placement of the layout build their paths have 992 ps and
   895 ps of setup slack at the slow corner. In the default build they are
@@ -160,6 +151,14 @@ Weaknesses
 * The window type is taken when the request rises, so codes written while a
   firmware request is open are applied in a window of ``phyupd_type`` 2.
 * ``RESULT`` status 3 (clamped) is specified but no step writes it.
+* The controller model programs no row active time (tRAS) and no read to
+  precharge time, so neither is enforced by ``cmd_ready`` nor checked by the
+  DRAM model. Refresh is not seen by the DRAM model either.
+* The DRAM model's command check was run on copies with faults planted in
+  the controller model and the firmware table. The ``pre_to_act``,
+  ``act_to_rd``, open-bank, closed-bank and leveling-mode rules fired. The
+  read-burst overlap rule did not, because no test of those builds switches
+  ranks within a burst.
 * The job port's accepted, accepted-kind and ledger-empty outputs feed no
   unit. A lint waiver covers them.
 * A restart of tracking while the controller grants only every 8,000 clocks
