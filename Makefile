@@ -48,12 +48,19 @@ elab:
 # unit testbenches of the hardest units
 UNITS := cmd cmp eye lvl regs seq trk upd
 
+# one configuration without coverage, for example make unit-eye
+# UNIT_CONFIG=default UNIT_COVERAGE=0, builds in a folder that make coverage
+# does not read
+UNIT_CONFIG ?=
+UNIT_COVERAGE ?= 1
+UNIT_BUILD = $(abspath $(BUILD))/unit$(if $(filter 0,$(UNIT_COVERAGE)),-nocov)/$*
+
 unit-%:
-	@mkdir -p $(BUILD)/unit/$*
+	@mkdir -p $(UNIT_BUILD)
 	@if [ -f dv/unit/$*/Makefile ]; then \
-	  $(MAKE) -s -C dv/unit/$* BUILD=$(abspath $(BUILD))/unit/$*; \
+	  $(MAKE) -s -C dv/unit/$* BUILD=$(UNIT_BUILD) CONFIG=$(UNIT_CONFIG) UNIT_COVERAGE=$(UNIT_COVERAGE); \
 	else \
-	  bash dv/unit/$*/run.sh $(abspath $(BUILD))/unit/$*; \
+	  UNIT_CONFIG=$(UNIT_CONFIG) UNIT_COVERAGE=$(UNIT_COVERAGE) bash dv/unit/$*/run.sh $(UNIT_BUILD); \
 	fi
 
 unit:

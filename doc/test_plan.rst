@@ -813,6 +813,8 @@ line and branch coverage of the design and with the cover properties on
 ``make test`` therefore leaves one coverage data file beside the log of every
 top-level test and of every unit build, and ``make coverage`` only merges and
 reports them.
+A unit build with coverage off (``make unit-<name> UNIT_COVERAGE=0``, as the
+mutant rows run it) is placed under ``build/unit-nocov`` and is not read.
 
 A point is hit when any run hits it in any instance and at any build size.
 Verilator counts a branch for each arm of an ``if`` and of a conditional
@@ -945,7 +947,11 @@ Every other row compiles with the cores divided by the jobs.
    * - ``old``, ``new``
      - The line before and after the fault.
    * - ``test``
-     - ``unit:<name>`` runs ``make unit-<name>``. ``top:<a>+<b>`` runs
+     - ``unit:<name>:<config>`` runs ``make unit-<name>`` on one
+       configuration of the unit testbench, built without coverage
+       (``UNIT_CONFIG=<config> UNIT_COVERAGE=0``). The configuration is one
+       that a run has shown to catch the row. ``unit:<name>`` runs every
+       configuration. ``top:<a>+<b>`` runs
        ``make run-<a>`` and then ``make run-<b>`` on a testbench built
        without coverage. ``train:<a>`` does the same on a build with
        ``GLY_TRAINING_ONLY`` defined, which holds the smoke, leveling, gate

@@ -286,38 +286,41 @@ def build_logs(tree):
     return text
 
 
-# make options of each kind of test: the top-level builds leave out coverage,
-# and a train: row builds only the training tests
+# make options of each kind of test: every build leaves out coverage, a
+# train: row builds only the training tests, and unit:eye:default runs only
+# the default configuration of the eye testbench
 TEST_KINDS = {
-    "unit": ("unit-", []),
+    "unit": ("unit-", ["UNIT_COVERAGE=0"]),
     "top": ("run-", ["COV_FLAGS="]),
     "train": ("run-", ["COV_FLAGS=", "TB_OPTIONS=+define+GLY_TRAINING_ONLY"]),
 }
 
 
 def run_test(tree, row, env, deadline):
-    kind, names = row["test"].split(":")
-    if kind not in TEST_KINDS:
+    kind, names, *config = row["test"].split(":")
+    if kind not in TEST_KINDS or len(config) > (kind == "unit"):
         return "error", row["test"]
     prefix, options = TEST_KINDS[kind]
+    options = options + [f"UNIT_CONFIG={c}" for c in config]
     for name in names.split("+"):
         target = prefix + name
+        label = ":".join([target] + config)
         left = deadline - time.monotonic()
         code, out = command(["make", "-s", "-C", tree, "BUILD=build", f"JOBS={env['OMP_NUM_THREADS']}",
                              *options, target], tree, env, max(1, left))
         with open(os.path.join(tree, "mutant.log"), "a") as handle:
             handle.write(f"make {target}: exit {code}\n{out}")
         if code is None:
-            return "timeout", target
+            return "timeout", label
         if BUILD_ERROR.search(out) or BUILD_ERROR.search(build_logs(tree)):
-            return "no-build", target
+            return "no-build", label
         log = os.path.join(tree, "build", "test", f"{name}.log")
         if prefix == "run-" and os.path.exists(log):
             with open(log, errors="replace") as handle:
                 if f"unknown test {name}" in handle.read():
-                    return "error", target
+                    return "error", label
         if code != 0:
-            return ("killed", target) if TEST_FAILURE.search(out) else ("error", target)
+            return ("killed", label) if TEST_FAILURE.search(out) else ("error", label)
     return "survived", row["test"]
 
 

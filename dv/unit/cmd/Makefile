@@ -12,17 +12,24 @@ full_PARAMS := 2 20 4 32 1
 small_PARAMS := 4 4 8 4 2
 single_PARAMS := 1 8 4 4 3
 
+# CONFIG runs one configuration and UNIT_COVERAGE=0 builds without coverage
+CONFIG ?=
+UNIT_COVERAGE ?= 1
+$(if $(filter-out $(CONFIGS),$(CONFIG)),$(error unknown configuration $(CONFIG)))
+RUN := $(or $(CONFIG),$(CONFIGS))
+COVERAGE_FLAGS := $(if $(filter 0,$(UNIT_COVERAGE)),,-F $(ROOT)/dv/coverage/coverage.f)
+
 param = $(word $(2),$($(1)_PARAMS))
 
 JOBS ?= 2
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j $(JOBS) \
-	-F $(ROOT)/dv/coverage/coverage.f
+	$(COVERAGE_FLAGS)
 
 .PHONY: test $(CONFIGS)
 
 test:
 	@pass=0; fail=0; \
-	for c in $(CONFIGS); do \
+	for c in $(RUN); do \
 	  if $(MAKE) -s $$c; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
 	done; \
 	echo "cmd: $$pass passed, $$fail failed"; \

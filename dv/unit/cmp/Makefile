@@ -4,6 +4,13 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 CONFIGS := full large small fine7
 
+# CONFIG runs one configuration and UNIT_COVERAGE=0 builds without coverage
+CONFIG ?=
+UNIT_COVERAGE ?= 1
+$(if $(filter-out $(CONFIGS),$(CONFIG)),$(error unknown configuration $(CONFIG)))
+RUN := $(or $(CONFIG),$(CONFIGS))
+COVERAGE_FLAGS := $(if $(filter 0,$(UNIT_COVERAGE)),,-F $(ROOT)/dv/coverage/coverage.f)
+
 params_full := -GRANKS=2 -GGROUPS=20 -GGROUP_BITS=4 -GFINE_W=6
 params_large := -GRANKS=4 -GGROUPS=20 -GGROUP_BITS=8 -GFINE_W=6
 params_small := -GRANKS=1 -GGROUPS=4 -GGROUP_BITS=4 -GFINE_W=4
@@ -17,8 +24,8 @@ DEPS := $(RTL) $(TB) $(ROOT)/dv/unit/cmp/gly_cmp_tests.svh $(wildcard $(ROOT)/dv
 .PHONY: test $(addprefix run-,$(CONFIGS))
 
 # a configuration whose log has no summary line counts as one failure
-test: $(addprefix run-,$(CONFIGS))
-	@for c in $(CONFIGS); do \
+test: $(addprefix run-,$(RUN))
+	@for c in $(RUN); do \
 	  grep -h "^cmp: [0-9]* passed" $(BUILD)/$$c.log || echo "cmp: 0 passed, 1 failed"; \
 	done | awk '{ p += $$2; f += $$4 } END { print "cmp: " p " passed, " f " failed"; exit f > 0 }'
 
@@ -26,7 +33,7 @@ define config_rules
 $(BUILD)/$(1)/gly_cmp_tb: $(DEPS)
 	@mkdir -p $(BUILD)
 	verilator --binary --timing -O2 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-		-F $(ROOT)/dv/coverage/coverage.f -I$(ROOT)/dv/unit/cmp $(params_$(1)) --top-module gly_cmp_tb \
+		$(COVERAGE_FLAGS) -I$(ROOT)/dv/unit/cmp $(params_$(1)) --top-module gly_cmp_tb \
 		-Mdir $(BUILD)/$(1) -o gly_cmp_tb $(RTL) $(TB) >$(BUILD)/$(1).build.log 2>&1 \
 		|| (cat $(BUILD)/$(1).build.log; exit 1)
 

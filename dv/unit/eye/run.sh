@@ -27,11 +27,30 @@ configs=(
   "default -GRANKS=2 -GGROUPS=20 -GGROUP_BITS=4 -GFINE_W=6"
 )
 
+# UNIT_CONFIG runs one configuration and UNIT_COVERAGE=0 builds without coverage
+coverage=(-F "$root/dv/coverage/coverage.f")
+if [ "${UNIT_COVERAGE:-1}" = 0 ]; then
+  coverage=()
+fi
+if [ -n "${UNIT_CONFIG:-}" ]; then
+  picked=()
+  for config in "${configs[@]}"; do
+    if [ "${config%% *}" = "$UNIT_CONFIG" ]; then
+      picked+=("$config")
+    fi
+  done
+  if [ ${#picked[@]} = 0 ]; then
+    echo "eye: unknown configuration $UNIT_CONFIG"
+    exit 1
+  fi
+  configs=("${picked[@]}")
+fi
+
 build_one() {
   local suite=$1
   shift
   verilator --binary --timing -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-    -Wno-UNDRIVEN -Wno-SYMRSVDWORD -j "$jobs" -O2 -F "$root/dv/coverage/coverage.f" --top-module gly_eye_tb "$@" \
+    -Wno-UNDRIVEN -Wno-SYMRSVDWORD -j "$jobs" -O2 "${coverage[@]}" --top-module gly_eye_tb "$@" \
     --Mdir "$build/$suite" -o sim "${sources[@]}" >"$build/$suite.build.log" 2>&1 ||
     { cat "$build/$suite.build.log"; return 1; }
 }

@@ -3,6 +3,13 @@ BUILD ?= $(ROOT)/build/seq
 JOBS ?= 2
 CONFIGS := default small
 
+# CONFIG runs one configuration and UNIT_COVERAGE=0 builds without coverage
+CONFIG ?=
+UNIT_COVERAGE ?= 1
+$(if $(filter-out $(CONFIGS),$(CONFIG)),$(error unknown configuration $(CONFIG)))
+RUN := $(or $(CONFIG),$(CONFIGS))
+COVERAGE_FLAGS := $(if $(filter 0,$(UNIT_COVERAGE)),,-F $(ROOT)/dv/coverage/coverage.f)
+
 params_default := -GRANKS=2 -GGROUPS=20 -GGROUP_BITS=4 -GFINE_W=6
 params_small := -GRANKS=1 -GGROUPS=4 -GGROUP_BITS=4 -GFINE_W=5
 
@@ -17,7 +24,7 @@ COVERAGE := $(wildcard $(ROOT)/dv/coverage/*.f $(ROOT)/dv/coverage/*.vlt)
 
 test:
 	@pass=0; fail=0; \
-	for c in $(CONFIGS); do \
+	for c in $(RUN); do \
 	  if $(MAKE) -s run-$$c; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
 	done; \
 	echo "seq: $$pass passed, $$fail failed"; \
@@ -27,7 +34,7 @@ define config_rules
 $(BUILD)/$(1)/gly_seq_tb: $(RTL) $(TB) $(COVERAGE)
 	@mkdir -p $(BUILD)
 	@verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-		-F $(ROOT)/dv/coverage/coverage.f $(params_$(1)) --top-module gly_seq_tb -Mdir $(BUILD)/$(1) \
+		$(COVERAGE_FLAGS) $(params_$(1)) --top-module gly_seq_tb -Mdir $(BUILD)/$(1) \
 		-o gly_seq_tb $(RTL) $(TB) >$(BUILD)/$(1).build.log 2>&1 || (tail -30 $(BUILD)/$(1).build.log; exit 1)
 
 run-$(1): $(BUILD)/$(1)/gly_seq_tb
