@@ -104,16 +104,19 @@ Weaknesses
   so their coverage is not measured.
 * The corner builds of the test target use four groups and train two
   channels each.
-* The run time of ``make mutants`` is set by its 24 unit rows, each of which
-  builds and runs every configuration of its unit testbench with coverage
-  (about 6 CPU-minutes a row, measured on a loaded machine). The two
-  top-level rows build the training-only testbench without coverage (about
-  6 CPU-minutes each) and run ``smoke``. The time of a whole CI run after
-  these changes is estimated from CPU times, not measured. The estimate is
-  about 35 minutes on 8 cores and 120 to 165 minutes on 2 cores, so the CI
-  limit of 120 minutes on a 2-core machine is not shown to be met. Running
-  each unit row on one configuration that catches it, without coverage,
-  would shorten the unit rows but has not been tried.
+* The time of a whole CI run is estimated from CPU times, not measured.
+  Each unit mutant row builds one configuration of its unit testbench
+  without coverage, one that a run of the row showed to catch it. Measured
+  on a loaded machine, the 24 unit rows took 43 CPU-minutes together, from
+  0.7 to 6.6 CPU-minutes a row (the update unit's rows cost most, because
+  its testbench holds three sizes in one build). Before, two rows that built
+  every configuration with coverage took 4.2 (eye) and 10.0 (tracking)
+  CPU-minutes, against 1.0 and 1.6 now, and the 24 rows were put at about
+  144 CPU-minutes. The other parts of a CI run (``make test``, ``formal``,
+  ``coverage``, the two top-level mutant rows and the four proofs) were not
+  measured again and are taken from the earlier estimate, 96 to 186
+  CPU-minutes. A CI run on 2 cores is therefore estimated at 70 to 115
+  minutes, within the limit of 120 minutes but not shown by a run.
 * The ``phyupd_ack`` input and the ledger head feed several thousand flop
   enables. After placement of the layout build their paths have 992 ps and
   895 ps of setup slack at the slow corner. In the default build they are
