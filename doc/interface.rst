@@ -733,7 +733,10 @@ per clock. Drift follows the group's DQS path, so the rate is shared by the
 lanes of a group. The settle initialisation sets ``P`` to the active read code
 times ``2^16`` and clears the votes and ``Z``. It sets ``R`` to 0 in the settle
 step of a program started by ``CTRL.START`` and keeps ``R`` when settle runs for
-a restart of tracking.
+a restart of tracking. When tracking starts without the settle step
+(``CTRL.SETTLE_EN`` 0), the initialisation runs at the start of tracking, and
+``R`` is set to 0 when no initialisation has run since the last
+``CTRL.START`` or reset.
 
 A pass visits every lane of every enabled rank in turn, one (rank, group) after
 the other. In tracking, and after the rounds of settle, a pass starts

@@ -64,16 +64,6 @@ Features not built
   out, because it is only a quarter smaller. Routed timing, the router's DRC
   count and the check that every net is routed (syn/check_pnr.sh) are
   therefore not measured. This is the third attempt at the layout.
-* The read loop starts afresh at every start of tracking. Over settle's eight
-  quiet rounds a lane's drift rate is too rough to extrapolate. Seeded into
-  tracking it made ``track_fair`` and ``track_settle_write`` fail, and used
-  for a lead at hand-off it made ``track_target_low_jitter`` and
-  ``track_clamp`` fail. A rate per rank from the net moves of all its lanes
-  over the last four settle rounds, used both to seed tracking and to lead
-  the hand-off codes, made ``settle_no_drift`` pass and kept every passing
-  test passing, but ``track_target`` reached 3.26 steps with 8 lanes over and
-  ``track_stop`` overshot to 3.98 steps, because the rates measured during
-  settle came out about 1.6 times the ramp. It is not part of the design.
 
 Missed targets
 --------------
@@ -143,6 +133,22 @@ Weaknesses
   loop variants tried during development.
 * The settle case of the tracking unit testbench checks the codes at hand-off
   only and prints the tracking error after it.
+* Failed lanes take part in the read loop's group rate, because no per-lane
+  result of the read-eye step reaches the tracking unit. A failed lane sees
+  random data, its votes average out near zero, and it adds noise to its
+  group's mean innovation.
+* The update engine does not read the step limit that each shadow write now
+  carries (``limit``), so a settle target applied in a tracking window is
+  still step-limited. A lint waiver covers the unread member.
+* The age of a collection's votes is taken modulo 2^16 and read as a signed
+  number, so a collection whose second half waits more than 32,767 clocks for
+  traffic is taken back to the wrong time.
+* The read detector cannot resolve the centre inside one step. At a fixed
+  code a lane's votes do not depend on where the centre lies between two
+  codes, so a lane at rest holds either of them and its offset before a ramp
+  lies anywhere between -1 and 1 step. With the two-step limit and grants
+  every 8,000 clocks this leaves no margin for a code that rests below its
+  centre when a ramp starts.
 * In ``track_target`` some rank-1 groups keep their codes at the first
   tracking window after hand-off. A window that closes early while shadow
   writes are arriving is suspected but not confirmed.
@@ -167,9 +173,8 @@ Weaknesses
 * gly_cmd holds about 610 lines of logic, past the split size of the coding
   rules.
 * A restart of tracking while the controller grants only every 8,000 clocks
-  does not settle under the tracking ramp of one step per 4,000 clocks.
-  Settle needs a training window per round, its 16 rounds end without a quiet
-  run, and read codes are about 30 steps behind when tracking resumes. The
+  is not tested. Settle takes one training window per round, so its 16 rounds
+  and two oscillator windows take about 18 grants (about 144,000 clocks). The
   restart tests let the controller grant at once until the hand-off.
 * Clearing ``CTRL.TRK_EN`` during the oscillator wait of a measurement ends
   the stop about six clocks later without the measurement's count reads. The
