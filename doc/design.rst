@@ -183,25 +183,36 @@ The worst case is a ramp that starts just after a window, with ``a0`` just
 below 0. The first window then needs a rounded target two steps above the
 code, which holds while the following sum stays under one step:
 
-===================================================  ===========
-Term at the first window                             Steps
-===================================================  ===========
-offset before the ramp (``a0`` just below 0)         0.0
-phase lag at the apply, without rate                 0.93
-target age (``INTERVAL`` plus one pass)              0.17
-rounding (toward the rate once ``F`` >= 0.5 step)    0.0
-three sigma of phase noise                           0.73
-lead from the rate estimate after 8,000 clocks       -1.2
-sum                                                  0.63
-===================================================  ===========
+=============================================  ========  =====
+Term at the first window (steps)               Estimate  Model
+=============================================  ========  =====
+offset before the ramp (``a0`` just below 0)   0.0       0.0
+phase lag at the apply, with the target's age  1.10      1.23
+rounding (toward the rate once ``F`` >= 0.5)   0.0       0.0
+three sigma of phase noise                     0.73      0.73
+lead from the rate estimate                    -1.2      -0.59
+sum                                            0.63      1.37
+=============================================  ========  =====
 
-The numbers come from these figures. A read gives about 7.5 transitions per
+The budget does not close at these settings. The estimate column is worked
+out below. The model column comes from a simulation of the specified loop
+over a channel with the testbench's jitter structure (one jitter draw per
+lane and burst), for a ramp that starts 200 clocks after a grant. There a
+lane is full only about every third pass, so the rate builds up more slowly
+than the estimate assumes. The same model misses the tracking target in
+about a third of its runs of one group, and no setting of ``INTERVAL``,
+``VOTES``, ``KP_SHIFT`` and ``KR_SHIFT`` tried in models of this kind (including a phase
+correction common to the group) reaches zero misses, which matches the
+offset of up to one step that the detector leaves before a ramp.
+
+The estimate comes from these figures. A read gives about 7.5 transitions per
 lane, so at 0.32 votes per clock a collection of 512 votes takes about 1,600
 clocks and a lane is updated about every 1,850 clocks. Every vote of one burst
 comes from the same jitter sample, so a collection holds about 68 independent
 samples and a measurement has a sigma of ``3.5 / sqrt(68)``, 0.42 step. A
 phase gain of one half leaves ``0.42 / sqrt(3)``, 0.24 step, of phase noise,
-and a lag of two update periods of drift while the rate is still zero. The
+and a lag of two update periods of drift while the rate is still zero, plus
+the target's age of up to ``INTERVAL`` and one pass. The
 rate adds ``X / 2^16`` per clock for each pass and innovation ``X``, so
 sixteen passes with a lag near 0.6 step give about 1.5e-4 step per clock, and
 the lead of 8,000 clocks adds 1.2 steps.
@@ -213,7 +224,7 @@ rate averages the innovations of four lanes, which halves its noise against a
 per-lane rate.
 
 A grant that comes ``d`` clocks after its 8,000-clock slot costs ``d / 4,000``
-steps that are never recovered, so the budget holds only for a controller that
+steps that are never recovered, so the budget assumes a controller that
 grants on a fixed grid.
 
 Pipelining

@@ -635,7 +635,10 @@ enabled rank in turn from the lowest (MRRs to ``PAT_MRA``, or ACT, RDs and
 PRE when ``TRAFFIC.PAT_RD`` is set), until every enabled rank has had at
 least ``SETTLE_CFG.READS`` reads in the round (0 acts as 64, and a pass with
 ``N`` of 0 counts as one read). It then waits until every read has been
-compared and four more clocks, and runs one pass of the read loop. The pass
+compared and four more clocks, and runs one pass of the read loop. In the
+first ``floor(ROUNDS / 2)`` rounds (of the effective ``ROUNDS``) the pass
+leaves every rate unchanged (``R' = R``), so the innovations of the
+acquisition are not taken for drift. The pass
 writes every read target of every enabled rank with the step limit off, and
 the sequencer applies them in a training window, so a code moves to its
 target in one window. The next round starts once no code is pending.
@@ -733,9 +736,12 @@ per clock. Drift follows the group's DQS path, so the rate is shared by the
 lanes of a group. The settle initialisation sets ``P`` to the active read code
 times ``2^16`` and clears the votes and ``Z``. It sets ``R`` to 0 in the settle
 step of a program started by ``CTRL.START`` and keeps ``R`` when settle runs for
-a restart of tracking. When tracking starts without the settle step
-(``CTRL.SETTLE_EN`` 0), the initialisation runs at the start of tracking, and
-``R`` is set to 0 when no initialisation has run since the last
+a restart of tracking. The initialisation of a restart sets ``P`` to ``Pp``
+(below) with ``dt`` the time since the loop's last pass, so the drift during
+the stop is carried over instead of being taken up by the rate. When tracking starts without the settle step
+(``CTRL.SETTLE_EN`` 0), the initialisation runs at the start of tracking.
+In both cases the initialisation counts as a restart (keeping ``R`` and
+predicting ``P``) when an initialisation has already run since the last
 ``CTRL.START`` or reset.
 
 A pass visits every lane of every enabled rank in turn, one (rank, group) after

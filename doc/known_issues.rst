@@ -123,9 +123,8 @@ Weaknesses
 * A code-window write can wait for one latency-step burst of the sequencer
   (one item per group) at the shadow port, which the refusal of the window
   while a step runs rules out in use.
-* ``track_settle_write`` passes at exactly 3.00 steps, the limit, so its
-  margin is nil. A restart of tracking through settle takes about 12,400
-  clocks.
+* A restart of tracking through settle takes about 15,500 clocks when the
+  controller grants at once.
 * ``track_fair`` bounds the wait of a pending group by the windows it takes,
   which holds only while the largest error class keeps its members. Groups
   that join that class ahead of a waiting group delay it legitimately, so the
@@ -181,9 +180,8 @@ Weaknesses
   specification does not say whether that measurement is a job in progress.
   Clearing it inside a tracking window ends the window about two clocks later
   with the acknowledge still high.
-* After a restart of tracking the worst read error is 2.91 steps
-  (``track_restart_drain``) and 2.93 steps (``abort_track``) against the
-  limit of 3.
+* After a restart of tracking the worst read error is 2.18 steps
+  (``track_restart_drain``) against the limit of 3.
 * The order checker (gly_chk_order) has been shown to fire only on a copy with
   its conditions inverted, not on a design fault. It takes the running step,
   ``BUSY``, ``TRACKING`` and the step-end pulse from the sequencer's status

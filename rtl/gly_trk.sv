@@ -104,6 +104,8 @@ module gly_trk
   logic pi_start;
   logic pi_init;
   logic pi_rate_clear;
+  logic pi_keep;
+  logic pi_rate_hold;
   logic pi_settle;
   logic pi_sum_clear;
   logic pi_check;
@@ -206,6 +208,8 @@ module gly_trk
     pi_start = 1'b0;
     pi_init = 1'b0;
     pi_rate_clear = 1'b0;
+    pi_keep = !fresh_rates;
+    pi_rate_hold = 1'b0;
     pi_settle = 1'b0;
     pi_sum_clear = 1'b0;
     pi_check = 1'b0;
@@ -274,6 +278,8 @@ module gly_trk
           pi_settle = 1'b1;
           pi_sum_clear = round == round_limit - check_rounds;
           pi_check = round == round_limit - 8'd1;
+          // the rate learns only once the phase has been acquired
+          pi_rate_hold = round < (round_limit >> 1);
         end
       end
 
@@ -637,6 +643,8 @@ module gly_trk
       .start(pi_start),
       .init(pi_init),
       .rate_clear(pi_rate_clear),
+      .keep(pi_keep),
+      .rate_hold(pi_rate_hold),
       .settle(pi_settle),
       .sum_clear(pi_sum_clear),
       .check(pi_check),

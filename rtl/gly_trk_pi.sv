@@ -17,6 +17,8 @@ module gly_trk_pi
     input  logic             start,
     input  logic             init,
     input  logic             rate_clear,
+    input  logic             keep,
+    input  logic             rate_hold,
     input  logic             settle,
     input  logic             sum_clear,
     input  logic             check,
@@ -118,6 +120,8 @@ module gly_trk_pi
   // pass position
   logic issuing;
   logic mode_init;
+  logic mode_keep;
+  logic mode_hold;
   logic mode_settle;
   logic mode_sum_clear;
   logic mode_check;
@@ -258,6 +262,8 @@ module gly_trk_pi
     if (!rst_n) begin
       issuing <= 1'b0;
       mode_init <= 1'b0;
+      mode_keep <= 1'b0;
+      mode_hold <= 1'b0;
       mode_settle <= 1'b0;
       mode_sum_clear <= 1'b0;
       mode_check <= 1'b0;
@@ -274,6 +280,8 @@ module gly_trk_pi
         even <= 1'b1;
         issuing <= 1'b1;
         mode_init <= init;
+        mode_keep <= keep;
+        mode_hold <= rate_hold;
         mode_settle <= settle;
         mode_sum_clear <= sum_clear;
         mode_check <= check;
@@ -457,9 +465,10 @@ module gly_trk_pi
     else if (mode_sum_clear) s5_sum_new = Z_W'(s5_innovation);
     else s5_sum_new = s5_sum + Z_W'(s5_innovation);
 
+    // a restart carries the phase over the stop, a fresh start takes the code
     if (mode_init) begin
-      s5_phase_new = PHASE_W'(s5_code) <<< FRAC_W;
-      s5_sum_new   = '0;
+      if (!mode_keep) s5_phase_new = PHASE_W'(s5_code) <<< FRAC_W;
+      s5_sum_new = '0;
     end
 
     s5_size = s5_sum_new[Z_W-1] ? -s5_sum_new : s5_sum_new;
@@ -531,7 +540,7 @@ module gly_trk_pi
     if (g1_valid) begin
       g2_meta <= g1_meta;
       g2_step <= QUOT_W'(g1_sum) * $signed({1'b0, reciprocal(g1_count)});
-      g2_counted <= g1_count != '0;
+      g2_counted <= (g1_count != '0) && !mode_hold;
       g2_phases <= g1_phases;
       g2_rate <= g1_rate;
     end

@@ -571,16 +571,10 @@
 
   task automatic track_params(int kp_shift = TRACK_KP_SHIFT, int ki_shift = 14,
                               int interval = TRACK_INTERVAL, int rounds = 16);
-    int kr_shift = TRACK_KR_SHIFT;
-    int votes = TRACK_VOTES;
-    int dir_min = TRACK_DIR_MIN;
-    void'($value$plusargs("TRK_KP=%d", kp_shift));
-    void'($value$plusargs("TRK_KR=%d", kr_shift));
-    void'($value$plusargs("TRK_VOTES=%d", votes));
-    void'($value$plusargs("TRK_DIR=%d", dir_min));
-    ver_write(REG_TRK_CFG, {16'(interval), 4'(kr_shift), 4'(votes), 4'(ki_shift), 4'(kp_shift)});
+    ver_write(REG_TRK_CFG, {16'(interval), 4'(TRACK_KR_SHIFT), 4'(TRACK_VOTES), 4'(ki_shift),
+                            4'(kp_shift)});
     ver_write(REG_TRK_PRED, {16'(TRACK_OSC_BOUND), 16'(TRACK_LEAD)});
-    ver_write(REG_TRK_LOOP, {16'h0, 8'(dir_min), 8'(TRACK_DET_GAIN)});
+    ver_write(REG_TRK_LOOP, {16'h0, 8'(TRACK_DIR_MIN), 8'(TRACK_DET_GAIN)});
     ver_write(REG_TRK_OSC, {16'(TRACK_OSC_WAIT), 16'(TRACK_OSC_PERIOD)});
     ver_write(REG_TRK_GAIN, 32'(16'(TRACK_GAIN)));
     ver_write(REG_SETTLE_CFG, {8'(TRACK_SETTLE_READS), 8'(TRACK_SETTLE_BOUND), 5'h0,

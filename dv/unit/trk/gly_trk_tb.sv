@@ -148,6 +148,7 @@ module gly_trk_tb
   longint ref_sum[RANKS][LANES];
   longint ref_rate[RANKS][GROUPS];
   bit ref_fresh;
+  bit ref_keep;
   bit ref_over;
   int ref_round_pass;
   longint last_any_take;
@@ -367,6 +368,7 @@ module gly_trk_tb
       pass_time = int'((cycle - 1) % 65536);
       if (settle_pass) ref_rounds++;
       if (dut.u_pi.mode_init) begin
+        ref_keep = !ref_fresh;
         if (ref_fresh) begin
           for (int r = 0; r < RANKS; r++) for (int g = 0; g < GROUPS; g++) ref_rate[r][g] = 0;
         end
@@ -397,7 +399,8 @@ module gly_trk_tb
                            (64'sd1 << (CODE_W + 17)) - 1);
       if (settle_pass) ref_sum[rank][l] = sum_clear ? innovation : ref_sum[rank][l] + innovation;
       if (dut.u_pi.mode_init) begin
-        new_phase[b] = longint'(active_rd[rank][l]) * ONE;
+        new_phase[b] = ref_keep ? limit(predicted, (64'sd1 << (CODE_W + 17)) - 1) :
+            longint'(active_rd[rank][l]) * ONE;
         ref_sum[rank][l] = 0;
       end
       if (check && rank_enabled(rank) &&
@@ -416,7 +419,7 @@ module gly_trk_tb
         fail($sformatf("rank %0d lane %0d: collection of %0d votes, full at %0d", rank, l,
                        snap_total[b], 1 << int'(cfg.trk_votes)));
     end
-    if (count > 0)
+    if ((count > 0) && !(settle_pass && (ref_rounds - 1 < round_limit() / 2)))
       ref_rate[rank][group] = limit(ref_rate[rank][group] +
                                     floor_shift(sum * reciprocal(count), int'(cfg.trk_kr_shift) + 8),
                                     RATE_LIMIT);
