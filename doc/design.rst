@@ -128,104 +128,17 @@ One sweep position of the read eye goes through the units as follows.
 5. At the last read of each pass the per-lane counts go to ``gly_eye``, which
    takes the majority over the passes and updates each lane's widest run.
 
-Read loop
----------
-
-The read loop in ``gly_trk_pi`` visits one lane per cycle. A visit reads the
-lane's phase and settle sum from two ``gly_ram_sp`` banks and its group's rate
-from registers, and takes the group's votes from ``gly_trk_vote``. The rate
-advance over the pass interval, the rate times the age of the votes and the
-vote difference times ``DET_GAIN`` are three multiplies in one stage. The next
-stage forms the prediction and the measurement, the one after it the
-innovation, and the phase update and the write-back follow in the fifth. The
-write always meets the other bank, because groups start an even number of
-cycles into the pass and lanes alternate banks.
-
-After the last lane of a group the group stages take over: the innovation
-sum times the reciprocal of the full-lane count, the new rate, the rate times
-``LEAD``, and the rounding of the four or eight targets, one stage each. The
-group's targets then go to a four-entry queue, whose space a group reserves
-when its visit starts, so the pipeline never stalls. Each entry carries the
-step limit of the pass that wrote it.
-
-``gly_trk_vote`` counts votes per (rank, lane) in two stages (popcount, then
-accumulate) and stops adding once a collection is full. It keeps the clock of
-the collection's middle and restarts a lane whose active code changes, so a
-collection never mixes two codes. A visit restarts only full lanes.
-
 Settle
 ------
 
-``gly_trk`` runs the settle rounds. It requests vote jobs one rank at a time,
-counts the reads of the round, waits for the compare to drain and starts a
-settle pass, then leaves the window to the sequencer. The round counter
-selects the round that clears the settle sum and the round that checks it.
-After the rounds a pass runs before each oscillator window, so the read
-targets applied there are fresh. Tracking then starts from the loop state as
-settle left it.
-
-Tracking budget
----------------
-
-The budget is taken for the tracking ramp of one step per 4,000 clocks,
-grants every 8,000 clocks, three steps of jitter and about 0.04 reads per
-clock per rank, with the tracking tests' settings.
-
-The detector sees which codes lie on which side of the centre, not where the
-centre lies between two codes. At a fixed code its votes do not depend on the
-centre's position inside that step, so a lane at rest settles with its phase
-near the middle between the two codes around its centre, and its code rests
-on either of them. The code's offset before a ramp, ``a0``, therefore lies
-anywhere between -1 and 1. After a window the offset ``a`` must stay at -1 or
-above, so a code below its centre (``a0`` below 0) must take two full steps at
-the first window after the ramp starts, and a code above it must take one.
-The worst case is a ramp that starts just after a window, with ``a0`` just
-below 0. The first window then needs a rounded target two steps above the
-code, which holds while the following sum stays under one step:
-
-=============================================  ========  =====
-Term at the first window (steps)               Estimate  Model
-=============================================  ========  =====
-offset before the ramp (``a0`` just below 0)   0.0       0.0
-phase lag at the apply, with the target's age  1.10      1.23
-rounding (toward the rate once ``F`` >= 0.5)   0.0       0.0
-three sigma of phase noise                     0.73      0.73
-lead from the rate estimate                    -1.2      -0.59
-sum                                            0.63      1.37
-=============================================  ========  =====
-
-The budget does not close at these settings. The estimate column is worked
-out below. The model column comes from a simulation of the specified loop
-over a channel with the testbench's jitter structure (one jitter draw per
-lane and burst), for a ramp that starts 200 clocks after a grant. There a
-lane is full only about every third pass, so the rate builds up more slowly
-than the estimate assumes. The same model misses the tracking target in
-about a third of its runs of one group, and no setting of ``INTERVAL``,
-``VOTES``, ``KP_SHIFT`` and ``KR_SHIFT`` tried in models of this kind (including a phase
-correction common to the group) reaches zero misses, which matches the
-offset of up to one step that the detector leaves before a ramp.
-
-The estimate comes from these figures. A read gives about 7.5 transitions per
-lane, so at 0.32 votes per clock a collection of 512 votes takes about 1,600
-clocks and a lane is updated about every 1,850 clocks. Every vote of one burst
-comes from the same jitter sample, so a collection holds about 68 independent
-samples and a measurement has a sigma of ``3.5 / sqrt(68)``, 0.42 step. A
-phase gain of one half leaves ``0.42 / sqrt(3)``, 0.24 step, of phase noise,
-and a lag of two update periods of drift while the rate is still zero, plus
-the target's age of up to ``INTERVAL`` and one pass. The
-rate adds ``X / 2^16`` per clock for each pass and innovation ``X``, so
-sixteen passes with a lag near 0.6 step give about 1.5e-4 step per clock, and
-the lead of 8,000 clocks adds 1.2 steps.
-
-Noise on the target also counts while no ramp runs. A code must stay on one of
-the two codes around its centre, so the target's noise (phase and lead) must
-stay under half a step at four sigma over every window of the run. The group
-rate averages the innovations of four lanes, which halves its noise against a
-per-lane rate.
-
-A grant that comes ``d`` clocks after its 8,000-clock slot costs ``d / 4,000``
-steps that are never recovered, so the budget assumes a controller that
-grants on a fixed grid.
+``gly_trk`` runs the settle rounds. It requests vote jobs one rank at a time
+and counts the reads of the round, waits for the compare to drain, starts a
+settle pass of the read loop and then leaves the window to the sequencer. The
+read loop datapath in ``gly_trk_pi`` makes the lane decision, keeps the last
+move of every (rank, lane) and whether it repeated the one before, and flags a
+lane that travels. The round counter and the count of quiet rounds stay in
+``gly_trk``. After the rounds a hand-off pass of the same datapath writes the
+rounded phase of every lane, with the lead product forced to zero.
 
 Pipelining
 ----------
@@ -247,9 +160,10 @@ follows.
   point by a counter over points and groups, not by a search of the map
   memory.
 * Code readback: the code window read is spread over the APB wait states.
-* Read loop: one lane per cycle through five stages and one group every
-  four or eight cycles through four more, as "Read loop" describes. Every
-  multiply has a stage of its own.
+* Read loop: one lane per cycle through seven stages. The rate times the
+  elapsed clocks and the rate times the lead are multiplies of their own
+  stages, and the lane state sits in two ``gly_ram_sp`` banks, written five
+  clocks after it was read so that the write always meets the other bank.
 * Write loop: one group per cycle through seven stages, with the rate
   advance, the lead and the gain each multiplied in a stage of their own.
 

@@ -64,6 +64,16 @@ Features not built
   out, because it is only a quarter smaller. Routed timing, the router's DRC
   count and the check that every net is routed (syn/check_pnr.sh) are
   therefore not measured. This is the third attempt at the layout.
+* The read loop starts afresh at every start of tracking. Over settle's eight
+  quiet rounds a lane's drift rate is too rough to extrapolate. Seeded into
+  tracking it made ``track_fair`` and ``track_settle_write`` fail, and used
+  for a lead at hand-off it made ``track_target_low_jitter`` and
+  ``track_clamp`` fail. A rate per rank from the net moves of all its lanes
+  over the last four settle rounds, used both to seed tracking and to lead
+  the hand-off codes, made ``settle_no_drift`` pass and kept every passing
+  test passing, but ``track_target`` reached 3.26 steps with 8 lanes over and
+  ``track_stop`` overshot to 3.98 steps, because the rates measured during
+  settle came out about 1.6 times the ramp. It is not part of the design.
 
 Missed targets
 --------------
@@ -75,7 +85,13 @@ Missed targets
   within about 1.3 steps of their centres under the ramp, but a code handed
   over on its centre lags by the drift of one grant interval at the first
   window, and a window moves a code by at most two steps. This is the third
-  attempt at the figure.
+  attempt at the figure. A fourth, a read loop with vote collections of a
+  fixed size, rates per group from the mean innovation, targets rewritten
+  every 512 clocks and rounded toward the rate, and a settle of fixed rounds
+  that hands its phases and rates to tracking, reached 3.55 steps
+  (``track_target``, 3 lanes over, all in the acquisition after hand-off) and
+  made ``settle_offset``, ``abort_track`` and ``track_fair`` fail, so it is
+  not part of the design.
 * Clock: the default build meets 2.78 ns at the floorplan stage only. The
   layout build meets setup and hold at both corners after clock-tree
   synthesis (setup +271 ps, hold +19 ps). After global routing its setup slack
@@ -123,8 +139,9 @@ Weaknesses
 * A code-window write can wait for one latency-step burst of the sequencer
   (one item per group) at the shadow port, which the refusal of the window
   while a step runs rules out in use.
-* A restart of tracking through settle takes about 15,500 clocks when the
-  controller grants at once.
+* ``track_settle_write`` passes at exactly 3.00 steps, the limit, so its
+  margin is nil. A restart of tracking through settle takes about 12,400
+  clocks.
 * ``track_fair`` bounds the wait of a pending group by the windows it takes,
   which holds only while the largest error class keeps its members. Groups
   that join that class ahead of a waiting group delay it legitimately, so the
@@ -132,22 +149,14 @@ Weaknesses
   loop variants tried during development.
 * The settle case of the tracking unit testbench checks the codes at hand-off
   only and prints the tracking error after it.
-* Failed lanes take part in the read loop's group rate, because no per-lane
-  result of the read-eye step reaches the tracking unit. A failed lane sees
-  random data, its votes average out near zero, and it adds noise to its
-  group's mean innovation.
-* The update engine does not read the step limit that each shadow write now
-  carries (``limit``), so a settle target applied in a tracking window is
-  still step-limited. A lint waiver covers the unread member.
-* The age of a collection's votes is taken modulo 2^16 and read as a signed
-  number, so a collection whose second half waits more than 32,767 clocks for
-  traffic is taken back to the wrong time.
-* The read detector cannot resolve the centre inside one step. At a fixed
-  code a lane's votes do not depend on where the centre lies between two
-  codes, so a lane at rest holds either of them and its offset before a ramp
-  lies anywhere between -1 and 1 step. With the two-step limit and grants
-  every 8,000 clocks this leaves no margin for a code that rests below its
-  centre when a ramp starts.
+* The read detector cannot resolve the centre inside one step. The channel
+  draws one integer jitter value per lane and burst, so at a fixed code a
+  lane's votes do not depend on where the centre lies between two codes. A
+  lane at rest holds either of them, and its offset before a ramp lies
+  anywhere between -1 and 1 step. With the two-step limit and grants every
+  8,000 clocks a code that rests just under one step below its centre when a
+  ramp starts reaches nearly 3 steps of error even when every later window
+  moves it two steps, so the tracking target leaves no margin for it.
 * In ``track_target`` some rank-1 groups keep their codes at the first
   tracking window after hand-off. A window that closes early while shadow
   writes are arriving is suspected but not confirmed.
@@ -172,16 +181,18 @@ Weaknesses
 * gly_cmd holds about 610 lines of logic, past the split size of the coding
   rules.
 * A restart of tracking while the controller grants only every 8,000 clocks
-  is not tested. Settle takes one training window per round, so its 16 rounds
-  and two oscillator windows take about 18 grants (about 144,000 clocks). The
+  does not settle under the tracking ramp of one step per 4,000 clocks.
+  Settle needs a training window per round, its 16 rounds end without a quiet
+  run, and read codes are about 30 steps behind when tracking resumes. The
   restart tests let the controller grant at once until the hand-off.
 * Clearing ``CTRL.TRK_EN`` during the oscillator wait of a measurement ends
   the stop about six clocks later without the measurement's count reads. The
   specification does not say whether that measurement is a job in progress.
   Clearing it inside a tracking window ends the window about two clocks later
   with the acknowledge still high.
-* After a restart of tracking the worst read error is 2.18 steps
-  (``track_restart_drain``) against the limit of 3.
+* After a restart of tracking the worst read error is 2.91 steps
+  (``track_restart_drain``) and 2.93 steps (``abort_track``) against the
+  limit of 3.
 * The order checker (gly_chk_order) has been shown to fire only on a copy with
   its conditions inverted, not on a design fault. It takes the running step,
   ``BUSY``, ``TRACKING`` and the step-end pulse from the sequencer's status

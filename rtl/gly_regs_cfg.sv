@@ -38,7 +38,6 @@ module gly_regs_cfg
   localparam logic [WORD_W-1:0] WORD_LATENCY = REG_LATENCY[7:2];
   localparam logic [WORD_W-1:0] WORD_TRK_RANGES = REG_TRK_RANGES[7:2];
   localparam logic [WORD_W-1:0] WORD_TRK_PRED = REG_TRK_PRED[7:2];
-  localparam logic [WORD_W-1:0] WORD_TRK_LOOP = REG_TRK_LOOP[7:2];
 
   // parameter words from TRAFFIC to VREF_LIST
   localparam int P_TRAFFIC = 0;
@@ -62,8 +61,6 @@ module gly_regs_cfg
 
   localparam logic [APB_DW-1:0] TRK_RANGES_MASK = 32'h07FF_07FF;
   localparam logic [APB_DW-1:0] TRK_PRED_RESET = 32'h0000_1194;
-  localparam logic [APB_DW-1:0] TRK_LOOP_MASK = 32'h0000_FFFF;
-  localparam logic [APB_DW-1:0] TRK_LOOP_RESET = 32'h0000_0838;
   localparam logic [APB_DW-1:0] LATENCY_MASK = 32'h0000_03FF;
 
   function automatic logic [APB_DW-1:0] param_mask(int index);
@@ -80,10 +77,10 @@ module gly_regs_cfg
       P_LVL_CFG: return 32'h0000_FF3F;
       P_GATE_CFG: return 32'h0FFF_F3FF;
       P_GATE_PATTERN: return 32'hFFFF_FFFF;
-      P_TRK_CFG: return 32'hFFFF_FFFF;
+      P_TRK_CFG: return 32'hFFFF_00FF;
       P_TRK_OSC: return 32'hFFFF_FFFF;
       P_TRK_GAIN: return 32'h0000_FFFF;
-      P_SETTLE_CFG: return 32'hFFFF_07FF;
+      P_SETTLE_CFG: return 32'h0000_00FF;
       default: return 32'h7F7F_7F7F;
     endcase
   endfunction
@@ -96,8 +93,6 @@ module gly_regs_cfg
       P_WINDOW: return 32'h0000_0040;
       P_LVL_CFG: return 32'h0000_4000;
       P_GATE_CFG: return 32'h0100_0000;
-      P_TRK_CFG: return 32'h0000_8901;
-      P_SETTLE_CFG: return 32'h0018_0210;
       default: return 32'h0000_0000;
     endcase
   endfunction
@@ -168,7 +163,6 @@ module gly_regs_cfg
   logic [PARAM_WORDS-1:0][APB_DW-1:0] param_q;
   logic [APB_DW-1:0] trk_ranges_q;
   logic [APB_DW-1:0] trk_pred_q;
-  logic [APB_DW-1:0] trk_loop_q;
   logic [RANKS-1:0][LAT_W-1:0] latency_q;
   logic page_write;
 
@@ -181,7 +175,6 @@ module gly_regs_cfg
       end
       trk_ranges_q <= '0;
       trk_pred_q <= TRK_PRED_RESET;
-      trk_loop_q <= TRK_LOOP_RESET;
       latency_q <= '0;
     end else begin
       for (int i = 0; i < PARAM_WORDS; i++) begin
@@ -194,9 +187,6 @@ module gly_regs_cfg
       end
       if (page_write && (word == WORD_TRK_PRED)) begin
         trk_pred_q <= merge(trk_pred_q, wdata, write_mask);
-      end
-      if (page_write && (word == WORD_TRK_LOOP)) begin
-        trk_loop_q <= merge(trk_loop_q, wdata, write_mask & TRK_LOOP_MASK);
       end
       for (int r = 0; r < RANKS; r++) begin
         if (evt.lat_we && (int'(evt.lat_rank) == r)) begin
@@ -240,20 +230,13 @@ module gly_regs_cfg
   assign cfg.trk_osc_period = param_q[P_TRK_OSC][15:0];
   assign cfg.trk_osc_wait = param_q[P_TRK_OSC][31:16];
   assign cfg.trk_wr_gain = param_q[P_TRK_GAIN][15:0];
-  assign cfg.trk_votes = param_q[P_TRK_CFG][11:8];
-  assign cfg.trk_kr_shift = param_q[P_TRK_CFG][15:12];
   assign cfg.settle_rounds = param_q[P_SETTLE_CFG][7:0];
-  assign cfg.settle_check = param_q[P_SETTLE_CFG][10:8];
-  assign cfg.settle_bound = param_q[P_SETTLE_CFG][23:16];
-  assign cfg.settle_reads = param_q[P_SETTLE_CFG][31:24];
   assign cfg.trk_osc_start_idx = trk_ranges_q[4:0];
   assign cfg.trk_osc_start_cnt = trk_ranges_q[10:5];
   assign cfg.trk_osc_read_idx = trk_ranges_q[20:16];
   assign cfg.trk_osc_read_cnt = trk_ranges_q[26:21];
   assign cfg.trk_lead = trk_pred_q[15:0];
   assign cfg.trk_osc_bound = trk_pred_q[31:16];
-  assign cfg.trk_det_gain = trk_loop_q[7:0];
-  assign cfg.trk_dir_min = trk_loop_q[15:8];
   assign cfg.latency = latency_q;
 
   for (genvar p = 0; p < VREF_POINTS; p++) begin : g_vref_list
@@ -416,9 +399,6 @@ module gly_regs_cfg
     end
     if (word == WORD_TRK_PRED) begin
       page_word = trk_pred_q;
-    end
-    if (word == WORD_TRK_LOOP) begin
-      page_word = trk_loop_q;
     end
   end
 

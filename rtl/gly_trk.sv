@@ -31,8 +31,9 @@ module gly_trk
   localparam logic [2:0] VOTE_LAG = 3'd4;
 
   // settle rounds
-  localparam int DEFAULT_READS = 64;
-  localparam int READS_W = 9;
+  localparam int ROUND_READS = 64;
+  localparam int QUIET_ROUNDS = 8;
+  localparam int READS_W = 7;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -46,7 +47,7 @@ module gly_trk
     ST_DRAIN,
     ST_PASS,
     ST_WINDOW,
-    ST_TAIL,
+    ST_HANDOFF,
     ST_TRACK,
     ST_STOP
   } state_e;
@@ -73,11 +74,9 @@ module gly_trk
   logic [7:0] round;
   logic [7:0] round_limit;
   logic [READS_W-1:0] round_reads;
-  logic [READS_W-1:0] reads_goal;
-  logic [7:0] check_rounds;
+  logic [3:0] quiet;
+  logic settled;
   logic settle_ok;
-  logic fresh_rates;
-  logic handed;
   logic drained;
   logic [2:0] gap;
   logic abort_stop;
@@ -103,18 +102,11 @@ module gly_trk
   logic vote_clear;
   logic pi_start;
   logic pi_init;
-  logic pi_rate_clear;
-  logic pi_keep;
-  logic pi_rate_hold;
   logic pi_settle;
-  logic pi_sum_clear;
-  logic pi_check;
-  logic pi_limit;
+  logic pi_handoff;
   logic pi_stop;
   logic pi_busy;
-  logic pi_over;
-  logic [15:0] vote_clock;
-  logic [15:0] pass_time;
+  logic pi_travelled;
   logic settle_reset;
   logic osc_start;
   logic osc_store;
@@ -131,7 +123,6 @@ module gly_trk
   logic [4:0] take_group;
   logic [GROUP_BITS-1:0][VOTE_W-1:0] take_diff;
   logic [GROUP_BITS-1:0][VOTE_W-1:0] take_total;
-  logic [GROUP_BITS-1:0][15:0] take_half;
 
   // job port
   logic vote_job;
@@ -152,7 +143,6 @@ module gly_trk
   logic [RANK_W-1:0] pi_rank;
   logic [4:0] pi_group;
   logic [GROUP_BITS-1:0][SHW_W-1:0] pi_value;
-  logic pi_out_limit;
   logic pi_pop;
   logic osc_valid;
   logic [RANK_W-1:0] osc_out_rank;
@@ -165,10 +155,9 @@ module gly_trk
   logic present;
   logic discard;
 
-  // settle runs at least the rounds of its check
-  assign check_rounds = 8'(1) << cfg.settle_check;
-  assign round_limit = (cfg.settle_rounds < check_rounds) ? check_rounds : cfg.settle_rounds;
-  assign reads_goal = (cfg.settle_reads == '0) ? READS_W'(DEFAULT_READS) : READS_W'(cfg.settle_reads);
+  // settle needs its quiet rounds before it can end settled
+  assign round_limit = (cfg.settle_rounds < 8'(QUIET_ROUNDS)) ? 8'(QUIET_ROUNDS) : cfg.settle_rounds;
+  assign settled = quiet == 4'(QUIET_ROUNDS);
   assign osc_ranks = RANKS'(cfg.rank_en) & baseline_valid;
 
   // lowest rank still pending in a settle round or measurement set
@@ -207,13 +196,8 @@ module gly_trk
     vote_job = 1'b0;
     pi_start = 1'b0;
     pi_init = 1'b0;
-    pi_rate_clear = 1'b0;
-    pi_keep = !fresh_rates;
-    pi_rate_hold = 1'b0;
     pi_settle = 1'b0;
-    pi_sum_clear = 1'b0;
-    pi_check = 1'b0;
-    pi_limit = 1'b0;
+    pi_handoff = 1'b0;
     settle_reset = 1'b0;
     osc_start = 1'b0;
     osc_store = 1'b0;
@@ -233,13 +217,10 @@ module gly_trk
           settle_reset = 1'b1;
           pi_start = 1'b1;
           pi_init = 1'b1;
-          pi_rate_clear = fresh_rates;
         end else if (ctl.track) begin
-          // tracking without settle starts the loop from the active codes
           next_state = ST_TRACK;
-          pi_start = !handed;
-          pi_init = !handed;
-          pi_rate_clear = !handed && fresh_rates;
+          pi_start = 1'b1;
+          pi_init = 1'b1;
         end
       end
 
@@ -266,7 +247,7 @@ module gly_trk
       ST_VOTES: begin
         if (job.done) begin
           if (pending != '0) vote_job = 1'b1;
-          else if (round_reads < reads_goal) next_state = ST_REPASS;
+          else if (round_reads < READS_W'(ROUND_READS)) next_state = ST_REPASS;
           else next_state = ST_DRAIN;
         end
       end
@@ -274,12 +255,8 @@ module gly_trk
       ST_DRAIN: begin
         if (drained && (gap == '0)) begin
           next_state = ST_PASS;
-          pi_start = 1'b1;
-          pi_settle = 1'b1;
-          pi_sum_clear = round == round_limit - check_rounds;
-          pi_check = round == round_limit - 8'd1;
-          // the rate learns only once the phase has been acquired
-          pi_rate_hold = round < (round_limit >> 1);
+          pi_start   = 1'b1;
+          pi_settle  = 1'b1;
         end
       end
 
@@ -292,20 +269,21 @@ module gly_trk
       // counts arrive through the first lane of each group.
       ST_WINDOW: begin
         if ((gap == '0) && !code.dirty_any) begin
-          if (round < round_limit) begin
+          if (!settled && (round < round_limit)) begin
             next_state = ST_ROUND;
-          end else if (osc_ranks != '0) begin
-            next_state = ST_SETTLE_OSC;
           end else begin
-            next_state = ST_TAIL;
-            pi_start = 1'b1;
+            next_state = ST_HANDOFF;
+            pi_start   = 1'b1;
+            pi_handoff = 1'b1;
           end
         end
       end
 
-      // fresh read targets for each oscillator window
-      ST_TAIL: begin
-        if (!pi_busy && !present && (gap == '0)) next_state = ST_OSC_WINDOW;
+      // read targets half a lead ahead, applied with the oscillator windows
+      ST_HANDOFF: begin
+        if (!pi_busy && !present && (gap == '0)) begin
+          next_state = (osc_ranks != '0) ? ST_SETTLE_OSC : ST_OSC_WINDOW;
+        end
       end
 
       // two measurements of every rank with a baseline, each applied in a window
@@ -315,15 +293,14 @@ module gly_trk
             osc_start = 1'b1;
             osc_rank  = pending_rank;
           end else begin
-            next_state = ST_TAIL;
-            pi_start = 1'b1;
+            next_state = ST_OSC_WINDOW;
           end
         end
       end
 
       ST_OSC_WINDOW: begin
         if ((gap == '0) && !code.dirty_any) begin
-          if (!osc_second && (osc_ranks != '0)) begin
+          if (!osc_second) begin
             next_state = ST_SETTLE_OSC;
           end else begin
             next_state = ST_IDLE;
@@ -339,7 +316,6 @@ module gly_trk
         end else begin
           if (pass_due && !pi_busy) begin
             pi_start = 1'b1;
-            pi_limit = 1'b1;
           end
           if ((osc_todo != '0) && !osc_busy) begin
             osc_start = 1'b1;
@@ -376,9 +352,8 @@ module gly_trk
       osc_second <= 1'b0;
       round <= '0;
       round_reads <= '0;
+      quiet <= '0;
       settle_ok <= 1'b0;
-      fresh_rates <= 1'b1;
-      handed <= 1'b0;
       drained <= 1'b0;
       gap <= '0;
       abort_stop <= 1'b0;
@@ -398,22 +373,17 @@ module gly_trk
 
       if ((state == ST_IDLE) && ctl.settle_start) begin
         round <= '0;
+        quiet <= '0;
       end else if ((state == ST_PASS) && (next_state == ST_WINDOW)) begin
         round <= round + 8'd1;
+        if (pi_travelled) quiet <= '0;
+        else if (!settled) quiet <= quiet + 4'd1;
       end
-
-      // rates start from zero after a program start, a restart keeps them
-      if (cfg.start) fresh_rates <= 1'b1;
-      else if (pi_init) fresh_rates <= 1'b0;
-
-      // the loop state that settle hands over
-      if (settle_done) handed <= 1'b1;
-      else if ((state == ST_IDLE) && (ctl.track || ctl.settle_start || ctl.baseline)) handed <= 1'b0;
 
       // reads of the current round per rank, a pass of none counts as one
       if (state == ST_ROUND) begin
         round_reads <= READS_W'(cfg.n_reads) + READS_W'(cfg.n_reads == '0);
-      end else if ((state == ST_REPASS) && (round_reads < reads_goal)) begin
+      end else if (state == ST_REPASS) begin
         round_reads <= round_reads + READS_W'(cfg.n_reads) + READS_W'(cfg.n_reads == '0);
       end
 
@@ -426,9 +396,13 @@ module gly_trk
         pending <= osc_ranks;
       end
 
-      if ((state == ST_WINDOW) && (next_state != ST_WINDOW) && (next_state != ST_ROUND)) begin
-        settle_ok <= !pi_over;
-        osc_second <= 1'b0;
+      if (next_state == ST_HANDOFF) begin
+        settle_ok <= settled;
+      end
+
+      // without oscillator ranks only the window of the hand-off codes is left
+      if ((state == ST_HANDOFF) && (next_state != ST_HANDOFF)) begin
+        osc_second <= next_state == ST_OSC_WINDOW;
       end else if ((state == ST_OSC_WINDOW) && (next_state == ST_SETTLE_OSC)) begin
         osc_second <= 1'b1;
       end
@@ -548,7 +522,6 @@ module gly_trk
   assign shw.group = pick_osc ? osc_group : pi_group;
   assign shw.mask  = '1;
   assign shw.value = pick_osc ? osc_value : pi_value;
-  assign shw.limit = pick_osc ? (mode == MODE_TRACK) : pi_out_limit;
 
   // handshake and status
   always_ff @(posedge clk) begin
@@ -556,7 +529,7 @@ module gly_trk
       busy <= 1'b0;
     end else begin
       busy <= (next_state inside {ST_BASELINE, ST_INIT, ST_SETTLE_OSC, ST_ROUND, ST_REPASS, ST_VOTES,
-                                  ST_DRAIN, ST_PASS, ST_TAIL, ST_STOP}) ||
+                                  ST_DRAIN, ST_PASS, ST_HANDOFF, ST_STOP}) ||
           ((next_state == ST_TRACK) && activity);
     end
   end
@@ -596,11 +569,9 @@ module gly_trk
     if (!rst_n) begin
       pass_clock   <= '0;
       pass_elapsed <= '0;
-      pass_time    <= '0;
     end else if (pi_start) begin
       pass_clock   <= 16'd1;
       pass_elapsed <= pass_clock;
-      pass_time    <= vote_clock;
     end else if (pass_clock != '1) begin
       pass_clock <= pass_clock + 16'd1;
     end
@@ -610,7 +581,6 @@ module gly_trk
       .RANKS(RANKS),
       .GROUPS(GROUPS),
       .GROUP_BITS(GROUP_BITS),
-      .FINE_W(FINE_W),
       .VOTE_W(VOTE_W)
   ) u_vote (
       .clk(clk),
@@ -619,16 +589,12 @@ module gly_trk
       .rd_edge(rd_edge),
       .rd_valid(rd_valid),
       .rd_rank(rd_rank),
-      .code_rd(code.rd),
-      .votes(cfg.trk_votes),
       .clear(vote_clear),
       .take(take),
       .take_rank(take_rank),
       .take_group(take_group),
       .take_diff(take_diff),
-      .take_total(take_total),
-      .take_half(take_half),
-      .clock(vote_clock)
+      .take_total(take_total)
   );
 
   gly_trk_pi #(
@@ -642,39 +608,27 @@ module gly_trk
       .rst_n(rst_n),
       .start(pi_start),
       .init(pi_init),
-      .rate_clear(pi_rate_clear),
-      .keep(pi_keep),
-      .rate_hold(pi_rate_hold),
       .settle(pi_settle),
-      .sum_clear(pi_sum_clear),
-      .check(pi_check),
-      .limit(pi_limit),
+      .handoff(pi_handoff),
       .rank_mask(RANKS'(cfg.rank_en)),
       .stop(pi_stop),
+      .settle_reset(settle_reset),
       .kp_shift(cfg.trk_kp_shift),
-      .kr_shift(cfg.trk_kr_shift),
-      .votes(cfg.trk_votes),
-      .det_gain(cfg.trk_det_gain),
-      .dir_min(cfg.trk_dir_min),
-      .check_shift(cfg.settle_check),
-      .bound(cfg.settle_bound),
+      .ki_shift(cfg.trk_ki_shift),
       .lead(cfg.trk_lead),
       .elapsed(pass_elapsed),
-      .pass_time(pass_time),
       .busy(pi_busy),
-      .over(pi_over),
+      .travelled(pi_travelled),
       .take(take),
       .take_rank(take_rank),
       .take_group(take_group),
       .take_diff(take_diff),
       .take_total(take_total),
-      .take_half(take_half),
       .code_rd(code.rd),
       .out_valid(pi_valid),
       .out_rank(pi_rank),
       .out_group(pi_group),
       .out_value(pi_value),
-      .out_limit(pi_out_limit),
       .out_pop(pi_pop)
   );
 

@@ -13,7 +13,3 @@ lint_off -rule UNUSEDPARAM -file "*/gly_cfg_if.sv" -match "*'FINE_W'*"
 // instead, and the command unit testbench checks these outputs
 lint_off -rule UNUSEDSIGNAL -file "*/gly_job_if.sv" -match "*'accepted*"
 lint_off -rule UNUSEDSIGNAL -file "*/gly_job_if.sv" -match "*'ledger_empty'*"
-
-// the step limit of a shadow write is carried for the update engine, which
-// does not read it yet; only the tracking unit drives it
-lint_off -rule UNUSEDSIGNAL -file "*/gly_shw_if.sv" -match "*'limit'*"

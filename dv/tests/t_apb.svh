@@ -80,13 +80,13 @@
                             REG_SETTLE_CFG, REG_VREF_LIST, REG_VREF_LIST + 16'hC, REG_TRK_STATUS,
                             REG_TRK_RANGES, REG_PROG_BASE, REG_PROG_BASE + 16'h3C, REG_TABLE_BASE,
                             REG_TABLE_BASE + 16'h1F8, REG_LANE_BASE,
-                            REG_LANE_BASE + 16'(4 * (LANES - 1)), REG_MRR_BASE, REG_TRK_LOOP};
+                            REG_LANE_BASE + 16'(4 * (LANES - 1)), REG_MRR_BASE};
       bit [31:0] value[] = '{ID_VALUE, build, 32'(((1 << RANKS) - 1) << 8), 32'h0, 32'h0, 32'h0,
                              32'h0, 32'h001F_0308, 32'h0, 32'h000F_FFFF, 32'h0000_1000,
                              32'h0000_0040, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0000_4000, 32'h0100_0000,
-                             32'h0, 32'h0000_8901,
-                             32'h0, 32'h0, 32'h0018_0210, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0,
-                             32'h0, 32'h0000_7FFF, 32'h0000_7FFF, 32'h0, 32'h0000_0838};
+                             32'h0, 32'h0,
+                             32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0,
+                             32'h0, 32'h0000_7FFF, 32'h0000_7FFF, 32'h0};
       foreach (addr[i]) begin
         ver_read(addr[i], word);
         if (word != value[i])
@@ -127,12 +127,12 @@
                 REG_TRAIN_ROW, REG_TRAIN_COL, REG_LVL_CFG, REG_GATE_CFG, REG_GATE_PATTERN,
                 REG_TRK_CFG, REG_TRK_OSC, REG_TRK_GAIN, REG_SETTLE_CFG, REG_VREF_LIST,
                 REG_VREF_LIST + 16'h4, REG_VREF_LIST + 16'h8, REG_VREF_LIST + 16'hC, REG_LATENCY,
-                REG_TRK_RANGES, REG_LANE_BASE, REG_LANE_BASE + 16'(4 * (LANES - 1)), REG_TRK_LOOP};
+                REG_TRK_RANGES, REG_LANE_BASE, REG_LANE_BASE + 16'(4 * (LANES - 1))};
     rw_mask = '{32'h0000_01FF, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'h03FF_03FF, 32'h0000_FFFF,
                 32'h1F03_FFFF, 32'h0000_07FF, 32'h0000_FF3F, 32'h0FFF_F3FF, 32'hFFFF_FFFF,
-                32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'hFFFF_07FF, 32'h7F7F_7F7F,
+                32'hFFFF_00FF, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'h0000_00FF, 32'h7F7F_7F7F,
                 32'h7F7F_7F7F, 32'h7F7F_7F7F, 32'h7F7F_7F7F, 32'h0000_03FF, 32'h07FF_07FF,
-                32'h0007_7FFF, 32'h0007_7FFF, 32'h0000_FFFF};
+                32'h0007_7FFF, 32'h0007_7FFF};
     foreach (rw_addr[i]) begin
       ver_read(rw_addr[i], saved);
       ver_rw_check(rw_addr[i], rw_mask[i], 32'hA5C3_5A3C);

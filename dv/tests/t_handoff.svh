@@ -3,7 +3,7 @@
   localparam int HANDOFF_SHIFT_LOW = 2;
   localparam int HANDOFF_SHIFT_HIGH = 4;
   localparam int HANDOFF_TOLERANCE = 1;
-  localparam int HANDOFF_ROUND_READS = TRACK_SETTLE_READS;
+  localparam int HANDOFF_ROUND_READS = 64;
   localparam int HANDOFF_WINDOWS = 2;
   localparam int HANDOFF_TRACK_CLOCKS = 40_000;
   localparam int HANDOFF_IDLE_CLOCKS = 256;

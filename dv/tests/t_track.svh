@@ -5,17 +5,7 @@
   localparam int TRACK_SAMPLE = 50;
   localparam int TRACK_OSC_PERIOD = 2000;
   localparam int TRACK_OSC_WAIT = 200;
-  localparam int TRACK_INTERVAL = 512;
-
-  // read loop and settle check, as the specification's tracking settings
-  localparam int TRACK_KP_SHIFT = 1;
-  localparam int TRACK_KR_SHIFT = 8;
-  localparam int TRACK_VOTES = 9;
-  localparam int TRACK_DET_GAIN = 56;
-  localparam int TRACK_DIR_MIN = 8;
-  localparam int TRACK_SETTLE_CHECK = 2;
-  localparam int TRACK_SETTLE_BOUND = 24;
-  localparam int TRACK_SETTLE_READS = 96;
+  localparam int TRACK_INTERVAL = 1024;
   localparam int TRACK_STOP_BOUND = 20_000;
   localparam int TRACK_FAIR_WIN_LEN = 8;
   localparam int TRACK_FAIR_PERIOD = 1000;
@@ -569,16 +559,13 @@
     end
   endtask
 
-  task automatic track_params(int kp_shift = TRACK_KP_SHIFT, int ki_shift = 14,
-                              int interval = TRACK_INTERVAL, int rounds = 16);
-    ver_write(REG_TRK_CFG, {16'(interval), 4'(TRACK_KR_SHIFT), 4'(TRACK_VOTES), 4'(ki_shift),
-                            4'(kp_shift)});
+  task automatic track_params(int kp_shift = 6, int ki_shift = 14, int interval = TRACK_INTERVAL,
+                              int rounds = 16);
+    ver_write(REG_TRK_CFG, {16'(interval), 8'h0, 4'(ki_shift), 4'(kp_shift)});
     ver_write(REG_TRK_PRED, {16'(TRACK_OSC_BOUND), 16'(TRACK_LEAD)});
-    ver_write(REG_TRK_LOOP, {16'h0, 8'(TRACK_DIR_MIN), 8'(TRACK_DET_GAIN)});
     ver_write(REG_TRK_OSC, {16'(TRACK_OSC_WAIT), 16'(TRACK_OSC_PERIOD)});
     ver_write(REG_TRK_GAIN, 32'(16'(TRACK_GAIN)));
-    ver_write(REG_SETTLE_CFG, {8'(TRACK_SETTLE_READS), 8'(TRACK_SETTLE_BOUND), 5'h0,
-                               3'(TRACK_SETTLE_CHECK), 8'(rounds)});
+    ver_write(REG_SETTLE_CFG, 32'(8'(rounds)));
   endtask
 
   // leveling and gate preset
