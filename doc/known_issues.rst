@@ -68,7 +68,13 @@ Missed targets
   within about 1.3 steps of their centres under the ramp, but a code handed
   over on its centre lags by the drift of one grant interval at the first
   window, and a window moves a code by at most two steps. This is the third
-  attempt at the figure.
+  attempt at the figure. A fourth, a read loop with vote collections of a
+  fixed size, rates per group from the mean innovation, targets rewritten
+  every 512 clocks and rounded toward the rate, and a settle of fixed rounds
+  that hands its phases and rates to tracking, reached 3.55 steps
+  (``track_target``, 3 lanes over, all in the acquisition after hand-off) and
+  made ``settle_offset``, ``abort_track`` and ``track_fair`` fail, so it is
+  not part of the design.
 * Clock: the default build meets 2.78 ns at the floorplan stage only. The
   layout build meets setup and hold at both corners after clock-tree
   synthesis (setup +271 ps, hold +19 ps). After global routing its setup slack
@@ -134,6 +140,14 @@ Weaknesses
   loop variants tried during development.
 * The settle case of the tracking unit testbench checks the codes at hand-off
   only and prints the tracking error after it.
+* The read detector cannot resolve the centre inside one step. The channel
+  draws one integer jitter value per lane and burst, so at a fixed code a
+  lane's votes do not depend on where the centre lies between two codes. A
+  lane at rest holds either of them, and its offset before a ramp lies
+  anywhere between -1 and 1 step. With the two-step limit and grants every
+  8,000 clocks a code that rests just under one step below its centre when a
+  ramp starts reaches nearly 3 steps of error even when every later window
+  moves it two steps, so the tracking target leaves no margin for it.
 * In ``track_target`` some rank-1 groups keep their codes at the first
   tracking window after hand-off. A window that closes early while shadow
   writes are arriving is suspected but not confirmed.
