@@ -66,6 +66,7 @@ module gly_ctrl_model
   // update window
   upd_state_e upd_state;
   longint unsigned grant_at;
+  longint unsigned grant_slot;
   int applied;
   int drop_after;
 
@@ -109,6 +110,7 @@ module gly_ctrl_model
     own_rank = 0;
     upd_state = UPD_IDLE;
     grant_at = 0;
+    grant_slot = 0;
     applied = 0;
     drop_after = 0;
     refreshing = 0;
@@ -218,7 +220,7 @@ module gly_ctrl_model
         if (training[rank] || own_count[rank] >= cfg.own_bursts)
           c = make_command(CMD_PRE, rank, bank);
         else if (at_cycle < rdwr_ready_at[rank][bank]) continue;
-        else if (cfg.rng.chance(50) && bus_free(rank, at_cycle))
+        else if (cfg.rng.chance(cfg.own_read_pct[rank]) && bus_free(rank, at_cycle))
           c = make_command(CMD_RD, rank, bank);
         else c = make_command(CMD_WR, rank, bank);
       end else begin
@@ -231,6 +233,19 @@ module gly_ctrl_model
     return 0;
   endfunction
 
+  // On a grid the ack rises on the first slot after the previous grant, or later
+  // when the drain takes longer than the lead.
+  function automatic longint unsigned next_slot();
+    longint unsigned slot;
+    longint unsigned after;
+    after = (cfg.last_grant_cycle > cycle + 1) ? cfg.last_grant_cycle : cycle + 1;
+    if (after <= cfg.grant_origin) return cfg.grant_origin;
+    slot = cfg.grant_origin + ((after - cfg.grant_origin + longint'(cfg.grant_grid) - 1) /
+                               longint'(cfg.grant_grid)) * longint'(cfg.grant_grid);
+    if (cfg.grants > 0 && slot == cfg.last_grant_cycle) slot += longint'(cfg.grant_grid);
+    return slot;
+  endfunction
+
   function automatic logic next_ack();
     logic ack;
     longint unsigned earliest;
@@ -241,6 +256,11 @@ module gly_ctrl_model
           grant_at = cycle + longint'(cfg.rng.range(cfg.grant_delay_min, cfg.grant_delay_max));
           earliest = cfg.last_grant_cycle + longint'(cfg.grant_period) - longint'(cfg.grant_lead);
           if (cfg.grant_period > 0 && cfg.grants > 0 && grant_at < earliest) grant_at = earliest;
+          if (cfg.grant_grid > 0) begin
+            grant_slot = next_slot() + longint'(cfg.grant_late);
+            cfg.grant_late = 0;
+            grant_at = grant_slot - longint'(cfg.grant_lead);
+          end
           upd_state = UPD_WAIT;
         end
       end
@@ -256,7 +276,7 @@ module gly_ctrl_model
         if (!phyupd_req) begin
           cfg.withdrawals++;
           upd_state = UPD_IDLE;
-        end else if (cycle >= reads_done_at) begin
+        end else if (cycle >= reads_done_at && (cfg.grant_grid == 0 || cycle + 1 >= grant_slot)) begin
           ack = 1;
           applied = 0;
           drop_after = 0;

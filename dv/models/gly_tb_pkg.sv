@@ -132,6 +132,8 @@ package gly_tb_pkg;
     // drift in fine steps per clock
     real drift_rd;
     real drift_wr;
+    real drift_base_rd;
+    real drift_base_wr;
     longint unsigned drift_start;
     longint unsigned drift_stop;
 
@@ -158,6 +160,7 @@ package gly_tb_pkg;
     int osc_fault_count;
     longint unsigned osc_fault_cycle;
 
+    bit strict_rows;
 
     function new(int unsigned channel_seed, int rank_count, int group_count, int bits_per_group,
                  int fine_bits);
@@ -176,6 +179,8 @@ package gly_tb_pkg;
       jitter = 0;
       drift_rd = 0.0;
       drift_wr = 0.0;
+      drift_base_rd = 0.0;
+      drift_base_wr = 0.0;
       drift_start = 0;
       drift_stop = '1;
       pre_beats = 4;
@@ -190,6 +195,7 @@ package gly_tb_pkg;
       osc_fault_group = 0;
       osc_fault_count = 0;
       osc_fault_cycle = 0;
+      strict_rows = 0;
 
       for (int r = 0; r < CHAN_RANKS; r++) begin
         latency[r] = 0;
@@ -236,11 +242,11 @@ package gly_tb_pkg;
     endfunction
 
     function real rd_drift(longint unsigned at_cycle);
-      return drift_rd * real'(drift_clocks(at_cycle));
+      return drift_base_rd + drift_rd * real'(drift_clocks(at_cycle));
     endfunction
 
     function real wr_drift(longint unsigned at_cycle);
-      return drift_wr * real'(drift_clocks(at_cycle));
+      return drift_base_wr + drift_wr * real'(drift_clocks(at_cycle));
     endfunction
 
     function real true_rd_centre(int rank, int lane, longint unsigned at_cycle);
@@ -344,6 +350,9 @@ package gly_tb_pkg;
     int grant_delay_max;
     int grant_period;
     int grant_lead;
+    int grant_grid;
+    longint unsigned grant_origin;
+    int grant_late;
     int early_close_pct;
     bit ack_drop;
     bit withhold_grant;
@@ -353,6 +362,7 @@ package gly_tb_pkg;
     int traffic_pct;
     int own_bank;
     int own_bursts;
+    int own_read_pct[CHAN_RANKS];
 
     // counters kept by the model
     longint unsigned injected;
@@ -377,6 +387,9 @@ package gly_tb_pkg;
       grant_delay_max = 0;
       grant_period = 0;
       grant_lead = 0;
+      grant_grid = 0;
+      grant_origin = 0;
+      grant_late = 0;
       early_close_pct = 0;
       ack_drop = 0;
       withhold_grant = 0;
@@ -386,6 +399,7 @@ package gly_tb_pkg;
       traffic_pct = 25;
       own_bank = 30;
       own_bursts = 4;
+      foreach (own_read_pct[r]) own_read_pct[r] = 50;
       injected = 0;
       own_commands = 0;
       grants = 0;

@@ -642,6 +642,7 @@
   `include "t_handoff.svh"
   `include "t_restart.svh"
   `include "t_stop.svh"
+  `include "t_ramp.svh"
 
   // Every class of tests runs in its own process. Verilator emits each process as
   // one C++ function, and a single process holding every test made one file that
@@ -828,6 +829,26 @@
       "abort_track": t_abort_track();
       "stop_precharge": t_stop_precharge();
       "track_requests": t_track_requests();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  // ramps against the grant grid, traffic gaps and late grants
+  initial begin : ramp_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "track_ramp_handoff": t_ramp_handoff(test_name, 1);
+      "track_ramp_handoff_mirror": t_ramp_handoff(test_name, -1);
+      "track_ramp_late": t_ramp_late(test_name, 1);
+      "track_ramp_late_mirror": t_ramp_late(test_name, -1);
+      "track_traffic_gap": t_track_traffic_gap();
+      "track_restart_slow": t_track_restart_slow();
+      "track_late_grant": t_track_late_grant();
+      "track_traffic_mix": t_track_traffic_mix();
       default: ran = 0;
     endcase
     test_class_end(ran);

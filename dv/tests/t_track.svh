@@ -711,6 +711,7 @@
     real handoff_write;
     real channel_write;
     int over;
+    int shorts;
 
     track_channel(TRACK_CLOCKS / 4000 + 4, jitter, 1);
     max_cycles = 4_000_000;
@@ -719,14 +720,19 @@
     track_train_full(name, clocks);
     void'(track_check_now(name, CODE_TOP, CODE_TOP, handoff_read, handoff_write));
 
+    lag_start_watch();
     track_controller(TRACK_GRANT_PERIOD);
     track_ramp(TRACK_RATE, TRACK_RATE);
+    lag_dir = 1;
+    lag_arm();
     track_clear();
     track_sampling = 1;
     wait_clocks(TRACK_CLOCKS);
     track_sampling = 0;
+    lag_on = 0;
 
     track_report(name, TRACK_TOLERANCE, read_worst, write_worst, over);
+    lag_report(name, shorts);
     channel_write = 0.0;
     for (int r = 0; r < RANKS; r++)
       for (int l = 0; l < LANES; l++)
@@ -739,11 +745,11 @@
     read_rate = real'(track_own_reads) / real'(TRACK_CLOCKS) / real'(RANKS);
     track_profile(name);
     track_stop(name, stop_clocks);
-    ver_note = $sformatf("jitter %0d, %0d clocks of ramp, worst read error %0.2f, worst write error %0.2f against the trained centre and drift (limit %0d), %0d lanes over, write %0.2f against the channel at the end, at hand-off %0.2f and %0.2f, %0d windows at most %0d clocks apart, the first %0d clocks after hand-off, %s, %0.3f controller reads per clock per rank, training %0d clocks, stop %0d clocks",
+    ver_note = $sformatf("jitter %0d, %0d clocks of ramp, worst read error %0.2f, worst write error %0.2f against the trained centre and drift (limit %0d), %0d lanes over, write %0.2f against the channel at the end, at hand-off %0.2f and %0.2f, %0d windows at most %0d clocks apart, the first %0d clocks after hand-off, %s, %s, %0.3f controller reads per clock per rank, training %0d clocks, stop %0d clocks",
                          jitter, TRACK_CLOCKS, read_worst, write_worst, TRACK_TOLERANCE, over,
                          channel_write, handoff_read, handoff_write, track_windows,
-                         track_window_gap, track_window_first, track_age_text(), read_rate, clocks,
-                         stop_clocks);
+                         track_window_gap, track_window_first, track_age_text(), lag_text(),
+                         read_rate, clocks, stop_clocks);
   endtask
 
   // centres next to UI boundaries
