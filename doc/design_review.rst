@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who worked
 concrete cases through it. A second reading of the plan and the requirements
-added the S rows, and the review of the tracking redesign the T rows. Each row gives the failing case, its severity, the fix that
-the design carries, and the test or run that covers it. Test names are those of
+added the S rows, and a review of a tracking redesign the T rows. Each row
+gives the failing case, its severity, the fix that the design carries (or why
+there is none), and the test or run that covers it. Test names are those of
 the top-level test list (``make test``) unless a make target is named.
 
 .. list-table::
@@ -82,8 +83,8 @@ the top-level test list (``make test``) unless a make target is named.
        and the write loop one per group, and both write targets extrapolated
        ``TRK_PRED.LEAD`` clocks ahead, so a code moves by the full two steps
        in each window instead of lagging.
-     - ``track_target`` (failing and listed in the known issues),
-       ``track_settle``, ``track_target_low_jitter``
+     - ``track_target``, ``track_settle`` (both failing and listed in the
+       known issues), ``track_target_low_jitter``
    * - R10
      - A pending window request blocks the oscillator reads, so write tracking
        starves.
@@ -202,21 +203,20 @@ the top-level test list (``make test``) unless a make target is named.
        the code moves one step, the offset after the window freezes near -1
        and the error reaches -3 before every later window.
      - high
-     - The budget of the first window (offset before the ramp, phase lag at
-       the apply, target rounding, three sigma of phase noise, less the lead
-       of the rate) stays under one step. Targets lead by one grant interval
-       and round toward the rate once the lead passes ``DIR_MIN``.
+     - Not fixed. Targets lead by ``TRK_PRED.LEAD``, but no loop built so far
+       keeps the budget of that window under one step at three steps of
+       jitter (see the known issues).
      - ``track_ramp_late``, ``track_ramp_late_mirror`` (phase 200 starts a
        twentieth of a step in), ``track_ramp_handoff``,
-       ``track_ramp_handoff_mirror``, ``make -C dv/unit/trk budget``
+       ``track_ramp_handoff_mirror``
    * - T2
      - A settle that ends on every lane's innovation of one round: with three
        steps of jitter all 160 lanes pass together in about 1.5 % of rounds,
        so a working loop runs to its round limit and reports not settled.
      - high
-     - Settle runs ``SETTLE_CFG.ROUNDS`` rounds and then checks each lane's
-       innovation summed over the last ``2^CHECK`` rounds against ``BOUND``,
-       at least 4.5 sigma of that average.
+     - Not fixed. Settle still ends after eight rounds without a travelling
+       lane. A settle with a fixed number of rounds and an averaged check was
+       built and removed with the loop it belonged to.
      - ``track_ramp_handoff`` and ``track_ramp_handoff_mirror`` (four
        settles each), ``settle_offset``, ``settle_no_drift``,
        ``track_settle``
@@ -226,25 +226,21 @@ the top-level test list (``make test``) unless a make target is named.
        steps behind. In a traffic gap with targets written only on votes the
        last target is reached and the error grows to -4.
      - high
-     - Settle writes its targets with the tracking lead and keeps the rates
-       on a restart. Every pass rewrites every target whether or not votes
-       came, and a phase advances by its rate without votes. Each shadow entry
-       carries the step limit of the mode that wrote it.
+     - Partly fixed. Each shadow entry carries the step limit of the mode
+       that wrote it. Settle targets are not written with the tracking lead.
      - ``track_restart_slow``, ``track_traffic_gap``
    * - T4
      - A controller that counts 8,000 clocks from its previous grant, with a
        late grant: the centre moves 2 + d/4,000 steps while the code moves
        two, and the loss stays.
      - medium
-     - The specification states the cost of a late grant. The tracking tests
-       grant on a fixed 8,000-clock grid.
+     - The tracking tests grant on a fixed 8,000-clock grid, and
+       ``track_late_grant`` measures the cost of one late slot.
      - ``track_late_grant``
    * - T5
      - A detector scaled by the leading one of its vote count has a gain
        between 1 and 2, so a quiet lane dithers and its phase noise doubles.
      - medium
-     - A lane is measured after exactly ``2^VOTES`` votes with the age of its
-       votes in the prediction, and a group's rate takes the mean innovation
-       of its full lanes through a constant reciprocal.
-     - ``track_traffic_mix``, reference model cases of the tracking unit
-       testbench
+     - Not fixed. The read loop scales its vote difference by
+       ``KP_SHIFT`` for an interval, so its gain follows the traffic.
+     - ``track_traffic_mix``
