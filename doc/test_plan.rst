@@ -465,6 +465,67 @@ Leveling, gate, targets and tracking
    * - ``track_reset``, ``track_apb``
      - Reset during tracking, APB result reads during tracking.
      - Clean rerun, results unchanged and readable.
+   * - ``track_ramp_handoff``, ``track_ramp_handoff_mirror``
+     - Training with leveling and gate preset, then four restarts through
+       settle with prompt grants. At each hand-off a ramp of one step per
+       4,000 clocks starts, and grants come on a fixed 8,000-clock grid laid
+       so that the ramp starts 200, 2,000, 4,000 and 7,800 clocks after a
+       slot. The cases alternate in direction, rising first in
+       ``track_ramp_handoff`` and falling first in the mirror, so both
+       directions meet every phase and the drift stays within one case. The ramp
+       that starts 200 clocks after a
+       slot begins a twentieth of a step in. Each case runs 60,000 clocks,
+       and the drift then holds for 40,000 clocks of tracking before the next
+       stop.
+     - ``SETTLE_OK`` at every hand-off, the tracking target, the window rule,
+       and every read and write code taking the full limit once, with a
+       frozen offset between -1 and 3 that never grows.
+   * - ``track_ramp_late``, ``track_ramp_late_mirror``
+     - As above, but each ramp starts after 100,000 clocks of tracking
+       without drift, at the four phases against the grid.
+     - As above.
+   * - ``track_traffic_gap``
+     - Grants on the grid and the ramp. After 40,000 clocks the controller's
+       traffic stops for 20,000 clocks, then runs for 40,000 more. The
+       block's own oscillator reads go on.
+     - The tracking target, the window rule in every window of the gap, at
+       least two windows in the gap, frozen offsets as above. Votes per lane
+       before and during the gap are counted from the slice ports and printed.
+   * - ``track_restart_slow``
+     - Grants on the grid and the ramp, 60,000 clocks of tracking, then a stop
+       and a restart while the ramp goes on, with grants on the grid also
+       during the restart's settle.
+     - Before and from the restart's hand-off on, 60,000 clocks each: the
+       tracking target, the window rule and frozen offsets as above.
+   * - ``track_late_grant``
+     - Grants on the grid and the ramp. Once every code takes the full limit,
+       one slot is granted 1,000 clocks late, then the grid itself moves by
+       1,000 clocks.
+     - For every code that takes the full limit, the offset after the late
+       window falls by 1,000 / 4,000 steps (within 0.05), returns at the next
+       slot of the fixed grid, falls again when the grid moves, and then
+       stays. The tracking target throughout.
+   * - ``track_traffic_mix``
+     - Grants on the grid. The controller's own accesses are 80 % reads on
+       rank 0 and 20 % on rank 1. 40,000 clocks without drift, then the ramp.
+     - Rank 0 sees at least twice the votes of rank 1 (counted from the slice
+       ports). Without drift, each rank's read codes more than half a step
+       off the centre in at most 10 % of the samples. Under the ramp the
+       tracking target, the window rule, frozen offsets as above, and the mean
+       frozen read offsets of the two ranks within half a step of each other.
+
+The window rule is checked from the ports and the channel only. When a
+tracking window opens, the target of every code is the channel's centre
+``TRK_PRED.LEAD`` clocks later (the trained write centre plus the drift for
+write codes). A code whose target lies more than 2.75 steps away (the limit,
+half a step of rounding and a quarter step of phase noise) must move by
+exactly 2 steps toward it in that
+window, once it has taken the full limit in an earlier window since the ramp
+started. Windows that are cut short, or whose ``WIN_LEN`` is below the number
+of (rank, group) pairs, are counted but not failed. The frozen offset of a
+code is its offset from the centre right after the first window in which it
+took the full limit. The tests print per rank the codes due, the short ones,
+and the worst lane with its frozen offset.
 
 Every tracking test also checks two ages at each tracking window. A read
 target that the window applies must have been written no more than
@@ -909,6 +970,18 @@ Design review cases
        ``settle_no_drift``, ``track_restart_drain``
    * - R10
      - ``track_target`` (count age at every window), ``track_osc_bound``
+   * - T1
+     - ``track_ramp_late``, ``track_ramp_late_mirror``,
+       ``track_ramp_handoff``, ``track_ramp_handoff_mirror``
+   * - T2
+     - ``track_ramp_handoff``, ``track_ramp_handoff_mirror``,
+       ``settle_offset``, ``settle_no_drift``, ``track_settle``
+   * - T3
+     - ``track_restart_slow``, ``track_traffic_gap``
+   * - T4
+     - ``track_late_grant``
+   * - T5
+     - ``track_traffic_mix``
 
 The leveling, gate and clamp cases (R5, R6 and R7) are exercised by the tests
 of the third group. The tracking invariants are checked by ``gly_chk_carry`` and

@@ -256,6 +256,8 @@ Field                     Meaning                                    Default
 ``drift_rd``              read centre drift per clock                0
 ``drift_wr``              write centre drift per clock               0
 ``drift_start``           clock at which drift starts                0
+``drift_base_rd``         read drift held before ``drift_start``     0
+``drift_base_wr``         write drift held before ``drift_start``    0
 ``drift_stop``            clock at which drift stops                 never
 ``pre_beats``             preamble length in beats                   4
 ``pre_pattern``           preamble DQS level, bit i at beat i        ``0100``
@@ -296,8 +298,8 @@ Function                                  Value
 ``osc_count(rank, group, at_cycle)``      oscillator count
 ========================================  =================================
 
-Drift is ``rate * (cycle - drift_start)`` after ``drift_start`` and 0 before,
-and it holds its value from ``drift_stop`` on. The oscillator count moves by
+Drift is ``base + rate * (cycle - drift_start)`` after ``drift_start`` and
+``base`` before, and it holds its value from ``drift_stop`` on. The oscillator count moves by
 ``osc_per_step`` for every step of write drift and of ``wr_shift``.
 The latencies of the ranks of one channel differ by at most 6 beats.
 
@@ -470,6 +472,9 @@ Field                   Default   Meaning
 ``grant_delay_max``     0         most clocks from request to drain
 ``grant_period``        0         least clocks between grants, 0 for none
 ``grant_lead``          0         clocks by which a periodic drain starts early
+``grant_grid``          0         grid of grant slots in clocks, 0 for none
+``grant_origin``        0         clock of one slot of the grid
+``grant_late``          0         clocks added to the next slot only
 ``early_close_pct``     0         chance that a window is cut short
 ``ack_drop``            0         cut the next window short, then clear
 ``withhold_grant``      0         never acknowledge
@@ -479,6 +484,7 @@ Field                   Default   Meaning
 ``traffic_pct``         25        chance per clock of an own command
 ``own_bank``            30        bank used by own traffic
 ``own_bursts``          4         reads and writes per own row
+``own_read_pct``        50        per rank, chance that an own access is a read
 ======================  ========  ==============================================
 
 A read's data burst must not overlap the previous one on the bus, and a rank
@@ -493,7 +499,11 @@ passed. It then drains, which means it accepts no command from the block and
 issues none of its own. When every read burst has ended and ``drain_tail``
 clocks have passed, ``phyupd_ack`` rises and stays until the request falls. A
 lead that covers the drain keeps periodic windows at most ``grant_period``
-clocks apart. A window
+clocks apart. With ``grant_grid``, a request waits for the first slot
+(``grant_origin`` plus a multiple of ``grant_grid``) after the previous
+grant, the drain starts ``grant_lead`` clocks ahead of it, and ``phyupd_ack``
+rises in the slot's clock, or later when the drain takes longer. The
+tracking tests use this to grant on a fixed 8,000-clock grid. A window
 that is cut short drops the ack after 1 to 4 cycles with the request still
 high. A request that falls before the ack is a withdrawal and the grant is
 abandoned.
