@@ -517,8 +517,7 @@
                                     ramp_phase(p), ramp_name(ramp_sign(direction, p)), clocks,
                                     read_worst, write_worst, over, shorts)};
 
-      // A restart keeps the loop's rates, so the loop must be quiet again
-      // before the next hand-off.
+      // quiet spell before the next hand-off
       if (p < RAMP_PHASES - 1) wait_clocks(RAMP_SETTLE_QUIET);
     end
     track_stop(name, stop_clocks);
