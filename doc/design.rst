@@ -148,10 +148,13 @@ follows.
 
 * Compare: a three-clock input history, then align, XOR with popcount, and
   accumulate, each in its own stage.
-* Update: the error class of every (rank, group) is kept in registers, the
-  pick is a masked priority encoder on those classes behind a round-robin
-  pointer mask, and the selected group's next values are computed in the
-  cycle after the pick.
+* Update: the error class of every (rank, group) is kept in registers. It is
+  recomputed in the cycle after a shadow write lands or a group is applied,
+  by one calculator for each of the two ports, which reads the written entry
+  (or the entry just applied, whose new codes are kept in a register) from
+  the arrays. The pick is a masked priority encoder on those classes behind a
+  round-robin pointer mask, and the selected group's next values are computed
+  in the cycle after the pick.
 * Command issue: the next command and the next PRBS15 burst are prepared one
   cycle ahead, so a command can be accepted every cycle.
 * Eye sweep: every lane has its own run tracker and scan stepper, and the

@@ -158,6 +158,12 @@ module gly_upd
   logic clamp_q;
   logic [SLOTS-1:0] shadow_written_q;
   logic [SLOTS-1:0] active_written_q;
+  group_codes_t written_shadow;
+  group_codes_t written_active;
+  group_codes_t applied_shadow;
+  group_codes_t applied_active_q;
+  logic [CLASS_W-1:0] written_class;
+  logic [CLASS_W-1:0] applied_class;
 
   logic [SLOTS-1:0] dirty_settled;
   logic [SLOTS-1:0] dirty_slot;
@@ -287,11 +293,32 @@ module gly_upd
   end
 
   // error class per slot
+  // A class is recomputed only in the cycle after its shadow entry is written
+  // or its active entry is applied, from the arrays as they are then. That
+  // keeps every class equal to the class of the arrays one cycle before. The
+  // applied codes are kept in a register instead of a read of the active array.
+  always_comb begin
+    written_shadow = '0;
+    written_active = '0;
+    applied_shadow = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      written_shadow = written_shadow | (shadow_q[s] & {$bits(group_codes_t) {shadow_written_q[s]}});
+      written_active = written_active | (active_q[s] & {$bits(group_codes_t) {shadow_written_q[s]}});
+      applied_shadow = applied_shadow | (shadow_q[s] & {$bits(group_codes_t) {active_written_q[s]}});
+    end
+
+    written_class = group_class(written_shadow, written_active);
+    applied_class = group_class(applied_shadow, applied_active_q);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       class_q <= '0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) class_q[s] <= group_class(shadow_q[s], active_q[s]);
+      for (int s = 0; s < SLOTS; s++) begin
+        if (shadow_written_q[s]) class_q[s] <= written_class;
+        else if (active_written_q[s]) class_q[s] <= applied_class;
+      end
     end
   end
 
@@ -469,6 +496,10 @@ module gly_upd
 
   // active array, written only while request and acknowledge are both high
   assign apply_we = next_valid_q && req_q && phyupd_ack;
+
+  always_ff @(posedge clk) begin
+    if (apply_we) applied_active_q <= next_codes_q;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
