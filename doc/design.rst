@@ -50,9 +50,10 @@ gly_evt_if      all to regs            status, events, result and map writes,
                                        latency result, captured MRR values
 gly_code_if     upd to all             active arrays, dirty flags
 gly_shw_if      engines to upd         one (rank, group) shadow write per
-                                       handshake, per-lane mask, signed value
-gly_win_if      seq to upd             window request, tracking mode, busy,
-                                       done
+                                       handshake, per-lane mask, signed value,
+                                       step limit
+gly_win_if      seq to upd             window request, tracking mode,
+                                       withdrawal, busy, done
 gly_job_if      seq and trk to cmd     job request and progress, stop
 gly_ldg_if      cmd to cmp             ledger head, pop, clock counter
 gly_cres_if     cmp to engines         pass error counts, DQS windows, MRR
@@ -75,7 +76,9 @@ A shadow write (``gly_shw_if``) names a code kind, a rank, a group and a
 per-lane mask. For lane codes element ``i`` is lane ``group * GROUP_BITS + i``.
 For the per-group kinds only element 0 counts. The value is two's complement
 with a bit of headroom on either side, so a value outside the code range is
-clamped by ``gly_upd`` and flagged.
+clamped by ``gly_upd`` and flagged. The limit bit is stored with every code
+that the write sets and applies that code at most two fine steps per window.
+Only ``gly_trk`` sets it, for the writes of its tracking passes.
 
 ``gly_upd`` takes one shadow write per cycle, in fixed priority: ``gly_seq``
 first, then the firmware port of ``gly_regs``, ``gly_eye``, ``gly_lvl`` and
@@ -90,7 +93,9 @@ or is withdrawn. When ``req`` is held and nothing is pending it pulses ``done``
 without a window. ``dirty_any`` in ``gly_code_if`` is conservative: it also
 covers a shadow write that has been accepted but is not yet in the dirty
 flags. A master therefore checks ``dirty_any`` after every ``done`` and asks
-again while it is 1.
+again while it is 1. ``withdraw`` is held by ``gly_seq`` during cleanup. While
+it is 1 no request is raised, and one that is not acknowledged is dropped,
+including the request of a pending ``CTRL.APPLY``.
 
 The step port (``gly_step_if``) is the same for both engines. The sequencer
 pulses ``start`` with the step kind and rank. Then, while the engine is not

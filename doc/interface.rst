@@ -273,18 +273,31 @@ Rules seen at the ports:
   left.
 * A window lasts at most ``WINDOW.WIN_LEN`` application cycles. What is left
   waits for the next window.
+* A window that has applied fewer than ``WIN_LEN`` (rank, group) pairs ends
+  only when every pair that it has not applied matches its shadow, counting
+  every shadow write that the update engine accepted two or more cycles before
+  ``phyupd_req`` falls. A pair that it has applied waits for the next window,
+  also when a later shadow write makes it pending again. An acknowledge drop
+  or a withdrawal ends a window early.
 * The block may drop ``phyupd_req`` before ``phyupd_ack`` rises (withdrawal).
-  Abort and timeout use this. An ack that rises in the cycle the request falls
-  applies nothing.
+  Abort and timeout use this, also for a request raised by ``CTRL.APPLY``. An
+  ack that rises in the cycle the request falls applies nothing.
 * After ``phyupd_req`` falls it is not raised again until ``phyupd_ack`` has
   been 0 for one cycle.
 * No injected command is accepted while ``phyupd_ack`` is 1. A command that the
   block presented before the request stays presented through the window.
 * In training, the block presents no new command while it waits for a window,
   and all its reads have retired before it raises the request.
-* Each (rank, group) is applied at most once per window. In tracking
-  (``phyupd_type`` 1) each code moves at most two fine steps toward its shadow
-  value.
+* Each (rank, group) is applied at most once per window. A code whose shadow
+  value is a tracking target moves at most two fine steps toward it in a
+  window, whatever the window's ``phyupd_type``.
+
+Every shadow code carries a limit flag, set to 1 by a shadow write of a
+tracking pass and to 0 by every other shadow write (training steps, settle,
+hand-off and the code window). A code is applied with the two-step limit when
+its flag is 1 as the next values of its (rank, group) are computed. A later
+write to the same code replaces the flag with its own, and a write to other
+codes of the pair leaves it unchanged.
 
 Groups are applied in order of their error class, the largest first. The
 class of a (rank, group) is set by the largest distance ``d`` between a shadow
@@ -712,9 +725,10 @@ grant interval a code that is applied short of its target never catches up.
 Firmware therefore sets ``LEAD`` to about one grant interval. The targets then
 stay far enough ahead for every code to take its full two steps at each
 window, and a code keeps the position relative to the centre that the first
-windows after hand-off gave it. The update engine applies the targets in tracking windows, at most two fine
-steps per code per window, and flags targets outside the code range as
-clamps. Results and active codes stay readable.
+windows after hand-off gave it. The update engine applies the targets at most
+two fine steps per code per window, in a window of any type (see "Update
+window"), and flags targets outside the code range as clamps. Results and
+active codes stay readable.
 
 Read loop
 '''''''''
@@ -897,6 +911,12 @@ that the step opened, runs the step's exit range, and writes the swept codes
 back to their values at the step's start as a pending update, applied at the
 next window. The program then stops and ``STATUS.BUSY`` falls.
 
+The withdrawal includes a request raised by ``CTRL.APPLY``, and
+``phyupd_req`` is 0 no later than the second clock after the step ends. No
+window is requested while cleanup runs. The codes of a withdrawn
+``CTRL.APPLY`` stay pending, and its request is raised again when cleanup has
+completed.
+
 Cleanup has its own bound, ``CLEANUP_TIMEOUT`` clocks. If it expires (for
 example because the controller never accepts a command that is presented),
 ``STATUS.STUCK`` and ``IRQ_STATUS.STUCK`` are set. Cleanup still goes on, the
@@ -1064,5 +1084,7 @@ codes, 0x900 Vref codes. A read returns the active code, right-aligned. A
 write, allowed only while the block is idle, writes the shadow code (with
 ``pstrb`` all ones, otherwise it is refused), and the code is applied at the
 next window. ``CTRL.APPLY`` requests that window (``phyupd_type`` 2), and
-``IRQ_STATUS.APPLY_DONE`` is set when nothing is pending any more. This path
+``IRQ_STATUS.APPLY_DONE`` is set when nothing is pending any more. A program
+that is started while the request waits for its grant withdraws it at an
+abort or a timeout (see "Timeout, abort and cleanup"). This path
 restores codes at warm boot and presets the codes of steps not under test.

@@ -143,9 +143,20 @@ Weaknesses
   loop variants tried during development.
 * The settle case of the tracking unit testbench checks the codes at hand-off
   only and prints the tracking error after it.
+* A window with budget left waits for shadow writes that are on their way
+  into the class registers. A stream of writes, at least one every second
+  clock, to pairs that the window has not applied and that each leave their
+  pair clean keeps the window open without applying anything. No source
+  writes at that rate, and no test or proof bounds the window's length in
+  clocks.
+* On the netlist the shadow limit flags are not visible, so ``gly_chk_step``
+  and ``gly_chk_carry`` do not check the two-step limit there.
 * In ``track_target`` some rank-1 groups keep their codes at the first
-  tracking window after hand-off. A window that closes early while shadow
-  writes are arriving is suspected but not confirmed.
+  tracking window after hand-off. A window with budget left could end while a
+  shadow write was still on its way into the class registers, which lag an
+  accepted write by up to three clocks. That is fixed (see "Update window" in
+  the interface specification), but ``track_target`` has not been rerun to
+  confirm that it was the cause.
 * Mutant row 21 is caught only by the sequencer unit testbench, whose compare
   model lets ``idle`` trail a read by two clocks as the design allows.
   gly_cmp trails by one, so at the top level the fault only starts the next

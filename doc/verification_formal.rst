@@ -67,8 +67,8 @@ Window invariant
 Every code output of ``gly_upd`` (read, write launch, receive enable, write
 DQS and Vref) changes at a rising edge only if ``phyupd_req`` and
 ``phyupd_ack`` were both 1 in the cycle before that edge. The acknowledge,
-both window requests, ``WINDOW.WIN_LEN``, ``CTRL.APPLY`` and all five
-shadow-write ports are free, and no interface rule is assumed. The proof does
+both window requests, the withdrawal, ``WINDOW.WIN_LEN``, ``CTRL.APPLY`` and
+all five shadow-write ports with their limit inputs are free, and no interface rule is assumed. The proof does
 not cover the window length limit or the request and acknowledge protocol,
 which the bound checkers check.
 
@@ -81,9 +81,10 @@ its own shadow value of that code from the accepted shadow writes, with a
 negative value taken as 0 and a value above the range of its kind taken as
 the top of the range. When the code changes, its new value (coarse and fine
 as one number) must equal the shadow value as it stood three cycles before
-the change in a training or firmware window. In a tracking window it must
-equal the old value moved toward that shadow value by the smaller of the
-distance and 2. A write accepted in the last two cycles before its group is
+the change when the code's limit flag was clear two cycles before the change,
+which is when the step is computed. When the flag was set it must equal the
+old value moved toward that shadow value by the smaller of the distance and
+2. A write accepted in the last two cycles before its group is
 picked is applied in the next window, and this lag is part of the rule. A
 fine field written without its coarse field, or in another cycle, breaks the
 rule. Inputs are free as in the window proof. The order in which groups are
@@ -92,11 +93,22 @@ applied and the clamp event are not covered.
 Step limit
 ~~~~~~~~~~
 
-In a window with ``phyupd_type`` 1, no code is ever more than 2 fine steps
-from its value before the window, and the codes of one (rank, group) change
-in at most one cycle of the window. Inputs are free as in the window proof.
-A write that leaves a code unchanged is not visible at the ports and is not
-counted.
+The property is stated on the limit flags of the shadow codes, not on the
+window type. Each shadow port has a free limit input, and the wrapper keeps
+the limit of the last accepted write to every code. The following are
+proved:
+
+* When a code changes and its limit flag was set two cycles before, when the
+  step was computed, it is no more than 2 fine steps from its value before
+  the window.
+* The codes of one (rank, group) change in at most one cycle of any window.
+* Every limit flag equals the limit of the last write accepted for its code
+  two cycles before (0 after reset).
+
+Together these bound every move toward a tracking target to two fine steps
+per window, whatever the window type. Inputs are free as in the window
+proof. A write that leaves a code unchanged is not visible at the ports and
+is not counted.
 
 Read accounting
 ~~~~~~~~~~~~~~~
@@ -197,7 +209,7 @@ is found.
      - exact new value, 8
    * - ``step``
      - ``gly_upd``
-     - the tracking step limit is 3
+     - the step limit is 3
      - distance from the base, 8
    * - ``reads``
      - ``gly_cmd_ledger``

@@ -478,6 +478,7 @@ module gly_eye
   end
 
   assign shw.rank = rank;
+  assign shw.limit = 1'b0;
 
   // group failures, reported as each failed group gets its codes back
   always_ff @(posedge clk) begin

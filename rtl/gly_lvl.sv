@@ -571,6 +571,7 @@ module gly_lvl
   assign shw.rank  = rank;
   assign shw.group = writer_group;
   assign shw.mask  = GROUP_BITS'(1);
+  assign shw.limit = 1'b0;
 
   // failed groups, reported as each gets its final code
   always_ff @(posedge clk) begin

@@ -155,6 +155,7 @@ module gly_regs_code
   assign shw.group = lane_kind ? 5'(index >> GROUP_SHIFT) : index[4:0];
   assign shw.mask = lane_kind ? GROUP_BITS'(1) << index[GROUP_SHIFT-1:0] : GROUP_BITS'(1);
   assign shw.value = {GROUP_BITS{value}};
+  assign shw.limit = 1'b0;
   assign write_ready = shw.ready;
 
 endmodule

@@ -758,6 +758,7 @@ module gly_seq
 
   assign win.req = win_req || settle_req;
   assign win.tracking = win_tracking;
+  assign win.withdraw = cleaning;
 
   assign trk.settle_start = settle_start_q;
   assign trk.settle_abort = settle_abort_q;

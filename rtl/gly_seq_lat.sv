@@ -108,5 +108,6 @@ module gly_seq_lat
   assign shw.group = 5'(group);
   assign shw.mask = {GROUP_BITS{valid}};
   assign shw.value = value;
+  assign shw.limit = 1'b0;
 
 endmodule

@@ -14,8 +14,10 @@ interface gly_shw_if #(
   logic [4:0] group;
   logic [GROUP_BITS-1:0] mask;
   logic [GROUP_BITS-1:0][SHW_W-1:0] value;
+  // applied at most two fine steps per window while pending
+  logic limit;
 
-  modport src(output valid, kind, rank, group, mask, value, input ready);
-  modport dst(input valid, kind, rank, group, mask, value, output ready);
+  modport src(output valid, kind, rank, group, mask, value, limit, input ready);
+  modport dst(input valid, kind, rank, group, mask, value, limit, output ready);
 
 endinterface

@@ -522,6 +522,7 @@ module gly_trk
   assign shw.group = pick_osc ? osc_group : pi_group;
   assign shw.mask  = '1;
   assign shw.value = pick_osc ? osc_value : pi_value;
+  assign shw.limit = mode == MODE_TRACK;
 
   // handshake and status
   always_ff @(posedge clk) begin

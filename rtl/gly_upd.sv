@@ -49,6 +49,15 @@ module gly_upd
     logic [VREF_W-1:0]                 vref;
   } group_codes_t;
 
+  // step limit of every code, from the write that set its shadow value
+  typedef struct packed {
+    logic [GROUP_BITS-1:0] rd;
+    logic [GROUP_BITS-1:0] wr;
+    logic                  re;
+    logic                  wdqs;
+    logic                  vref;
+  } group_limits_t;
+
   localparam group_codes_t RESET_CODES = '{
       rd: {GROUP_BITS{CENTRE}},
       wr: {GROUP_BITS{CENTRE}},
@@ -63,6 +72,7 @@ module gly_upd
     logic [4:0]                       group;
     logic [GROUP_BITS-1:0]            mask;
     logic [GROUP_BITS-1:0][SHW_W-1:0] value;
+    logic                             limit;
   } shadow_write_t;
 
   typedef enum logic [1:0] {
@@ -125,15 +135,18 @@ module gly_upd
   endfunction
 
   function automatic group_codes_t next_group(input group_codes_t current,
-                                              input group_codes_t target, input logic limited);
+                                              input group_codes_t target,
+                                              input group_limits_t limited);
     group_codes_t result;
     for (int i = 0; i < GROUP_BITS; i++) begin
-      result.rd[i] = CODE_W'(step_toward(RE_W'(current.rd[i]), RE_W'(target.rd[i]), limited));
-      result.wr[i] = CODE_W'(step_toward(RE_W'(current.wr[i]), RE_W'(target.wr[i]), limited));
+      result.rd[i] = CODE_W'(step_toward(RE_W'(current.rd[i]), RE_W'(target.rd[i]),
+                                         limited.rd[i]));
+      result.wr[i] = CODE_W'(step_toward(RE_W'(current.wr[i]), RE_W'(target.wr[i]),
+                                         limited.wr[i]));
     end
-    result.re   = step_toward(current.re, target.re, limited);
-    result.wdqs = CODE_W'(step_toward(RE_W'(current.wdqs), RE_W'(target.wdqs), limited));
-    result.vref = VREF_W'(step_toward(RE_W'(current.vref), RE_W'(target.vref), limited));
+    result.re   = step_toward(current.re, target.re, limited.re);
+    result.wdqs = CODE_W'(step_toward(RE_W'(current.wdqs), RE_W'(target.wdqs), limited.wdqs));
+    result.vref = VREF_W'(step_toward(RE_W'(current.vref), RE_W'(target.vref), limited.vref));
     return result;
   endfunction
 
@@ -158,6 +171,8 @@ module gly_upd
   logic clamp_q;
   logic [SLOTS-1:0] shadow_written_q;
   logic [SLOTS-1:0] active_written_q;
+  group_limits_t [SLOTS-1:0] limit_q;
+  logic [SLOTS-1:0] inflight;
   group_codes_t written_shadow;
   group_codes_t written_active;
   group_codes_t applied_shadow;
@@ -197,7 +212,7 @@ module gly_upd
   group_codes_t selected_shadow;
   group_codes_t selected_active;
   group_codes_t next_codes;
-  logic step_limited;
+  group_limits_t selected_limit;
   logic next_valid_q;
   logic [SLOTS-1:0] next_slot_q;
   group_codes_t next_codes_q;
@@ -207,11 +222,16 @@ module gly_upd
   // Firmware comes second, so a code-window write waits for one sequencer
   // burst of one item per group at most. The two never meet in use, because
   // the code window is refused while a step runs.
-  assign request[0] = '{shw_seq.kind, shw_seq.rank, shw_seq.group, shw_seq.mask, shw_seq.value};
-  assign request[1] = '{shw_fw.kind, shw_fw.rank, shw_fw.group, shw_fw.mask, shw_fw.value};
-  assign request[2] = '{shw_eye.kind, shw_eye.rank, shw_eye.group, shw_eye.mask, shw_eye.value};
-  assign request[3] = '{shw_lvl.kind, shw_lvl.rank, shw_lvl.group, shw_lvl.mask, shw_lvl.value};
-  assign request[4] = '{shw_trk.kind, shw_trk.rank, shw_trk.group, shw_trk.mask, shw_trk.value};
+  assign request[0] = '{shw_seq.kind, shw_seq.rank, shw_seq.group, shw_seq.mask, shw_seq.value,
+                        shw_seq.limit};
+  assign request[1] = '{shw_fw.kind, shw_fw.rank, shw_fw.group, shw_fw.mask, shw_fw.value,
+                        shw_fw.limit};
+  assign request[2] = '{shw_eye.kind, shw_eye.rank, shw_eye.group, shw_eye.mask, shw_eye.value,
+                        shw_eye.limit};
+  assign request[3] = '{shw_lvl.kind, shw_lvl.rank, shw_lvl.group, shw_lvl.mask, shw_lvl.value,
+                        shw_lvl.limit};
+  assign request[4] = '{shw_trk.kind, shw_trk.rank, shw_trk.group, shw_trk.mask, shw_trk.value,
+                        shw_trk.limit};
 
   assign request_valid = {shw_trk.valid, shw_lvl.valid, shw_eye.valid, shw_fw.valid, shw_seq.valid};
   assign grant = request_valid & (~request_valid + SOURCES'(1));
@@ -263,20 +283,36 @@ module gly_upd
     endcase
   end
 
-  // shadow array
+  // shadow array, each value with its step limit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow_q <= {SLOTS{RESET_CODES}};
+      limit_q  <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (wq_slot[s]) begin
           for (int i = 0; i < GROUP_BITS; i++) begin
-            if (wq.mask[i] && wq.kind == CODE_RD) shadow_q[s].rd[i] <= CODE_W'(lane_value[i]);
-            if (wq.mask[i] && wq.kind == CODE_WR) shadow_q[s].wr[i] <= CODE_W'(lane_value[i]);
+            if (wq.mask[i] && wq.kind == CODE_RD) begin
+              shadow_q[s].rd[i] <= CODE_W'(lane_value[i]);
+              limit_q[s].rd[i]  <= wq.limit;
+            end
+            if (wq.mask[i] && wq.kind == CODE_WR) begin
+              shadow_q[s].wr[i] <= CODE_W'(lane_value[i]);
+              limit_q[s].wr[i]  <= wq.limit;
+            end
           end
-          if (wq.mask[0] && wq.kind == CODE_RE) shadow_q[s].re <= re_value;
-          if (wq.mask[0] && wq.kind == CODE_WDQS) shadow_q[s].wdqs <= wdqs_value;
-          if (wq.mask[0] && wq.kind == CODE_VREF) shadow_q[s].vref <= vref_value;
+          if (wq.mask[0] && wq.kind == CODE_RE) begin
+            shadow_q[s].re <= re_value;
+            limit_q[s].re <= wq.limit;
+          end
+          if (wq.mask[0] && wq.kind == CODE_WDQS) begin
+            shadow_q[s].wdqs <= wdqs_value;
+            limit_q[s].wdqs <= wq.limit;
+          end
+          if (wq.mask[0] && wq.kind == CODE_VREF) begin
+            shadow_q[s].vref <= vref_value;
+            limit_q[s].vref <= wq.limit;
+          end
         end
       end
     end
@@ -302,9 +338,9 @@ module gly_upd
     written_active = '0;
     applied_shadow = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      written_shadow = written_shadow | (shadow_q[s] & {$bits(group_codes_t) {shadow_written_q[s]}});
-      written_active = written_active | (active_q[s] & {$bits(group_codes_t) {shadow_written_q[s]}});
-      applied_shadow = applied_shadow | (shadow_q[s] & {$bits(group_codes_t) {active_written_q[s]}});
+      written_shadow |= shadow_q[s] & {$bits(group_codes_t) {shadow_written_q[s]}};
+      written_active |= active_q[s] & {$bits(group_codes_t) {shadow_written_q[s]}};
+      applied_shadow |= shadow_q[s] & {$bits(group_codes_t) {active_written_q[s]}};
     end
 
     written_class = group_class(written_shadow, written_active);
@@ -337,7 +373,8 @@ module gly_upd
   end
 
   // window request
-  assign want = win.req || win.tracking || apply_pending_q;
+  // cleanup withdraws every request, the firmware one included
+  assign want = (win.req || win.tracking || apply_pending_q) && !win.withdraw;
 
   always_comb begin
     if (win.req) want_type = UPD_TRAINING;
@@ -362,7 +399,11 @@ module gly_upd
   assign pick_fire = granted_cycle && pick_found && (budget_q != '0)
       && (state_q == ST_REQUEST || state_q == ST_APPLY);
   assign advance = granted_cycle && (state_q == ST_APPLY);
-  assign window_end = !pick_fire && !sel_valid_q;
+
+  // A window with budget left waits for the shadow writes that are not yet
+  // in the class registers, so it never ends with one of its groups pending.
+  assign inflight = (wq_slot | shadow_written_q) & ~applied_q;
+  assign window_end = !pick_fire && !sel_valid_q && ((budget_q == '0) || (inflight == '0));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -467,17 +508,17 @@ module gly_upd
   end
 
   // next values of the picked group, one cycle ahead of the write
-  assign step_limited = (type_q == UPD_TRACKING);
-
   always_comb begin
     selected_shadow = '0;
     selected_active = '0;
+    selected_limit = '0;
     for (int s = 0; s < SLOTS; s++) begin
       selected_shadow = selected_shadow | (shadow_q[s] & {$bits(group_codes_t) {sel_slot_q[s]}});
       selected_active = selected_active | (active_q[s] & {$bits(group_codes_t) {sel_slot_q[s]}});
+      selected_limit |= limit_q[s] & {$bits(group_limits_t) {sel_slot_q[s]}};
     end
 
-    next_codes = next_group(selected_active, selected_shadow, step_limited);
+    next_codes = next_group(selected_active, selected_shadow, selected_limit);
   end
 
   always_ff @(posedge clk) begin

@@ -1,5 +1,7 @@
 // the carry and step checkers see only ports of the top, so they are bound
 // where the testbench has the same names when the top is the netlist
+// The entry limit flags are internal to the update engine, so on the netlist
+// the step limit and the carry jump are not checked.
 `ifdef GLY_NETLIST
 `define GLY_PORT_SCOPE gly_tb
 `else
@@ -16,6 +18,11 @@ bind `GLY_PORT_SCOPE gly_chk_carry #(
   .rst_n(rst_n),
   .phyupd_req(phyupd_req),
   .phyupd_type(phyupd_type),
+`ifdef GLY_NETLIST
+  .limited('0),
+`else
+  .limited(u_upd.limit_q),
+`endif
   .rd_coarse(rd_coarse),
   .rd_fine(rd_fine),
   .wr_coarse(wr_coarse),
@@ -36,6 +43,11 @@ bind `GLY_PORT_SCOPE gly_chk_step #(
   .rst_n(rst_n),
   .phyupd_req(phyupd_req),
   .phyupd_type(phyupd_type),
+`ifdef GLY_NETLIST
+  .limited('0),
+`else
+  .limited(u_upd.limit_q),
+`endif
   .rd_coarse(rd_coarse),
   .rd_fine(rd_fine),
   .wr_coarse(wr_coarse),

@@ -13,6 +13,7 @@ module gly_chk_carry
   input logic                                          rst_n,
   input logic                                          phyupd_req,
   input logic [      1:0]                              phyupd_type,
+  input logic [RANKS*GROUPS-1:0][2*GROUP_BITS+2:0]     limited,
   input logic [RANKS-1:0][ LANES-1:0][   COARSE_W-1:0] rd_coarse,
   input logic [RANKS-1:0][ LANES-1:0][     FINE_W-1:0] rd_fine,
   input logic [RANKS-1:0][ LANES-1:0][   COARSE_W-1:0] wr_coarse,
@@ -26,7 +27,6 @@ module gly_chk_carry
   localparam int LANE_CODES = RANKS * LANES;
   localparam int GROUP_CODES = RANKS * GROUPS;
   localparam int CODES = 2 * LANE_CODES + 2 * GROUP_CODES;
-  localparam int TRACKING = 1;
   localparam int MAX_STEP = 2;
 
   int failures = 0;
@@ -40,27 +40,33 @@ module gly_chk_carry
   logic [CODES-1:0] jump;
   logic [CODES-1:0] carried;
   int carries = 0;
+  logic [CODES-1:0] code_limited;
+  logic [1:0][CODES-1:0] limited_history;
   logic request_q;
-  logic tracking_q;
   logic live_q;
 
   for (genvar r = 0; r < RANKS; r++) begin : g_rank
     for (genvar l = 0; l < LANES; l++) begin : g_lane
       assign code[r*LANES+l] = RE_W'({rd_coarse[r][l], rd_fine[r][l]});
       assign code[LANE_CODES+r*LANES+l] = RE_W'({wr_coarse[r][l], wr_fine[r][l]});
+      assign code_limited[r*LANES+l] = limited[r*GROUPS+l/GROUP_BITS][3+GROUP_BITS+l%GROUP_BITS];
+      assign code_limited[LANE_CODES+r*LANES+l] = limited[r*GROUPS+l/GROUP_BITS][3+l%GROUP_BITS];
     end
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       assign code[2*LANE_CODES+r*GROUPS+g] = {re_coarse[r][g], re_fine[r][g]};
       assign code[2*LANE_CODES+GROUP_CODES+r*GROUPS+g] = RE_W'({
         wdqs_coarse[r][g], wdqs_fine[r][g]
       });
+      assign code_limited[2*LANE_CODES+r*GROUPS+g] = limited[r*GROUPS+g][2];
+      assign code_limited[2*LANE_CODES+GROUP_CODES+r*GROUPS+g] = limited[r*GROUPS+g][1];
     end
   end
 
+  // limit flags as they stood when the group's step was computed
   always_ff @(posedge clk) begin
     code_q <= code;
     request_q <= phyupd_req;
-    tracking_q <= phyupd_req && (phyupd_type == 2'(TRACKING));
+    limited_history <= {limited_history[0], code_limited};
     live_q <= rst_n;
   end
 
@@ -70,13 +76,14 @@ module gly_chk_carry
     assign distance = (code[i] > code_q[i]) ? {1'b0, code[i]} - {1'b0, code_q[i]}
                                             : {1'b0, code_q[i]} - {1'b0, code[i]};
     assign twice[i] = changed[i] && seen[i];
-    assign jump[i] = changed[i] && tracking_q && (distance > (RE_W + 1)'(MAX_STEP));
+    assign jump[i] = changed[i] && limited_history[1][i] && (distance > (RE_W + 1)'(MAX_STEP));
     assign carried[i] = changed[i] && (distance < (RE_W + 1)'(1 << FINE_W))
         && (code[i][RE_W-1:FINE_W] != code_q[i][RE_W-1:FINE_W]);
   end
 
   // A code whose coarse and fine land in different cycles changes twice in
-  // one window, and in tracking the first half shows as a jump of about a UI.
+  // one window, and in a limited code the first half shows as a jump of about
+  // a UI.
   always_ff @(posedge clk) begin
     if (!rst_n || !request_q) seen <= '0;
     else seen <= seen | changed;
@@ -120,7 +127,7 @@ module gly_chk_carry
   assert property (@(posedge clk) disable iff (!rst_n) jump == '0)
   else begin
     failures++;
-    $display("%t ERROR: chk_carry: %s jumped in a tracking window", $time, first_of(jump));
+    $display("%t ERROR: chk_carry: %s jumped with its step limit set", $time, first_of(jump));
   end
 
   // carries between fine and coarse

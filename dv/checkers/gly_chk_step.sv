@@ -13,6 +13,7 @@ module gly_chk_step
   input logic                                          rst_n,
   input logic                                          phyupd_req,
   input logic [      1:0]                              phyupd_type,
+  input logic [RANKS*GROUPS-1:0][2*GROUP_BITS+2:0]     limited,
   input logic [RANKS-1:0][ LANES-1:0][   COARSE_W-1:0] rd_coarse,
   input logic [RANKS-1:0][ LANES-1:0][     FINE_W-1:0] rd_fine,
   input logic [RANKS-1:0][ LANES-1:0][   COARSE_W-1:0] wr_coarse,
@@ -38,42 +39,54 @@ module gly_chk_step
   logic [PAIRS-1:0][PER_GROUP-1:0][RE_W-1:0] base;
   logic [PAIRS-1:0][PER_GROUP-1:0] too_far;
   logic [PAIRS-1:0] group_changed;
+  logic [PAIRS-1:0][PER_GROUP-1:0] limited_change;
+  logic limited_step;
   logic [PAIRS-1:0] group_seen;
   logic [PAIRS-1:0] rewritten;
-  logic tracking_q;
+  logic [PAIRS-1:0][PER_GROUP-1:0] code_limited;
+  logic [1:0][PAIRS-1:0][PER_GROUP-1:0] limited_history;
   logic request_q;
   logic live_q;
 
   for (genvar r = 0; r < RANKS; r++) begin : g_rank
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       localparam int P = r * GROUPS + g;
+      // flags packed from the top as read lanes, write lanes, receive enable, write DQS, Vref
       for (genvar b = 0; b < GROUP_BITS; b++) begin : g_bit
         assign code[P][2*b]   = RE_W'({rd_coarse[r][g*GROUP_BITS+b], rd_fine[r][g*GROUP_BITS+b]});
         assign code[P][2*b+1] = RE_W'({wr_coarse[r][g*GROUP_BITS+b], wr_fine[r][g*GROUP_BITS+b]});
+        assign code_limited[P][2*b] = limited[P][3+GROUP_BITS+b];
+        assign code_limited[P][2*b+1] = limited[P][3+b];
       end
       assign code[P][2*GROUP_BITS]   = {re_coarse[r][g], re_fine[r][g]};
       assign code[P][2*GROUP_BITS+1] = RE_W'({wdqs_coarse[r][g], wdqs_fine[r][g]});
       assign code[P][2*GROUP_BITS+2] = RE_W'(vref[r][g]);
+      assign code_limited[P][2*GROUP_BITS] = limited[P][2];
+      assign code_limited[P][2*GROUP_BITS+1] = limited[P][1];
+      assign code_limited[P][2*GROUP_BITS+2] = limited[P][0];
 
       for (genvar c = 0; c < PER_GROUP; c++) begin : g_code
         logic [RE_W:0] distance;
         assign distance = (code[P][c] > base[P][c]) ? {1'b0, code[P][c]} - {1'b0, base[P][c]}
                                                     : {1'b0, base[P][c]} - {1'b0, code[P][c]};
-        assign too_far[P][c] = live_q && tracking_q && (code[P][c] != code_q[P][c])
-            && (distance > (RE_W + 1)'(MAX_STEP));
+        assign limited_change[P][c] = live_q && limited_history[1][P][c]
+            && (code[P][c] != code_q[P][c]);
+        assign too_far[P][c] = limited_change[P][c] && (distance > (RE_W + 1)'(MAX_STEP));
       end
 
       assign group_changed[P] = live_q && (code[P] != code_q[P]);
-      assign rewritten[P] = tracking_q && group_changed[P] && group_seen[P];
+      assign rewritten[P] = request_q && group_changed[P] && group_seen[P];
     end
   end
 
   // The base follows the codes while no request is up, so inside a window it
-  // holds the value before the window.
+  // holds the value before the window. A group's step is computed two cycles
+  // before its codes change, from the limit flags of its codes as they were
+  // then.
   always_ff @(posedge clk) begin
     code_q <= code;
     request_q <= phyupd_req;
-    tracking_q <= phyupd_req && (phyupd_type == 2'(TRACKING));
+    limited_history <= {limited_history[0], code_limited};
     live_q <= rst_n;
     if (!request_q) base <= code;
   end
@@ -121,22 +134,24 @@ module gly_chk_step
     return "no group";
   endfunction
 
+  assign limited_step = limited_change != '0;
+
   a_step_limit :
   assert property (@(posedge clk) disable iff (!rst_n) too_far == '0)
   else begin
     failures++;
-    $display("%t ERROR: chk_step: %s in one tracking window", $time, first_far());
+    $display("%t ERROR: chk_step: %s in one window with its step limit set", $time, first_far());
   end
 
   a_group_once :
   assert property (@(posedge clk) disable iff (!rst_n) rewritten == '0)
   else begin
     failures++;
-    $display("%t ERROR: chk_step: %s written twice in one tracking window", $time,
+    $display("%t ERROR: chk_step: %s written twice in one window", $time,
              first_rewritten());
   end
 
-  c_tracking_window :
-  cover property (@(posedge clk) disable iff (!rst_n) tracking_q && group_changed != '0);
+  c_limited_step :
+  cover property (@(posedge clk) disable iff (!rst_n) limited_step);
 
 endmodule

@@ -17,12 +17,14 @@ module gly_fv_carry
     input logic       [        9:0]                            win_len,
     input logic                                                win_req,
     input logic                                                win_tracking,
+    input logic                                                win_withdraw,
     input logic       [SOURCES-1:0]                            shw_valid,
     input code_kind_e [SOURCES-1:0]                            shw_kind,
     input logic       [SOURCES-1:0][    RANK_W-1:0]            shw_rank,
     input logic       [SOURCES-1:0][           4:0]            shw_group,
     input logic       [SOURCES-1:0][GROUP_BITS-1:0]            shw_mask,
     input logic       [SOURCES-1:0][GROUP_BITS-1:0][SHW_W-1:0] shw_value,
+    input logic       [SOURCES-1:0]                            shw_limit,
     input logic                                                phyupd_ack,
     input logic       [ RANK_W-1:0]                            pick_rank,
     input logic       [        4:0]                            pick_group,
@@ -36,7 +38,6 @@ module gly_fv_carry
   localparam logic [RE_W-1:0] VREF_MAX = RE_W'((1 << VREF_W) - 1);
   localparam logic [RE_W-1:0] VREF_RESET = RE_W'(64);
   localparam int LAG = 3;
-  localparam int TRACKING = 1;
   localparam int MAX_STEP = 2;
 
   gly_cfg_if #(
@@ -73,6 +74,7 @@ module gly_fv_carry
   assign cfg.win_len = win_len;
   assign win.req = win_req;
   assign win.tracking = win_tracking;
+  assign win.withdraw = win_withdraw;
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
     assign shw[s].valid = shw_valid[s];
@@ -81,6 +83,7 @@ module gly_fv_carry
     assign shw[s].group = shw_group[s];
     assign shw[s].mask  = shw_mask[s];
     assign shw[s].value = shw_value[s];
+    assign shw[s].limit = shw_limit[s];
     assign shw_ready[s] = shw[s].ready;
   end
 
@@ -215,24 +218,42 @@ module gly_fv_carry
   end
 
   // expected value of a change
+  // A group's step is computed two cycles before its codes change, with the
+  // limit flag of the code as it stood then.
   logic live_q;
-  logic tracking_q;
+  logic [1:0] limited_history;
+  logic limited;
+  logic limit_design;
+  int limit_slot;
+
+  assign limit_slot = int'(pick_rank) * GROUPS + int'(pick_group);
+
+  always_comb begin
+    unique case (pick_kind)
+      CODE_RD:   limit_design = u_upd.limit_q[limit_slot].rd[pick_bit];
+      CODE_WR:   limit_design = u_upd.limit_q[limit_slot].wr[pick_bit];
+      CODE_RE:   limit_design = u_upd.limit_q[limit_slot].re;
+      CODE_WDQS: limit_design = u_upd.limit_q[limit_slot].wdqs;
+      default:   limit_design = u_upd.limit_q[limit_slot].vref;
+    endcase
+  end
   logic [RE_W-1:0] observed_q;
   logic [RE_W-1:0] target;
   logic [RE_W-1:0] expected;
 
   always_ff @(posedge clk) begin
     live_q <= rst_n;
-    tracking_q <= phyupd_type == 2'(TRACKING);
+    limited_history <= {limited_history[0], limit_design};
     observed_q <= observed;
   end
 
   assign target = shadow_history[LAG];
+  assign limited = limited_history[1];
 
   always_comb begin
-    if (tracking_q && ({1'b0, target} > {1'b0, observed_q} + (RE_W + 1)'(MAX_STEP)))
+    if (limited && ({1'b0, target} > {1'b0, observed_q} + (RE_W + 1)'(MAX_STEP)))
       expected = observed_q + RE_W'(MAX_STEP);
-    else if (tracking_q && ({1'b0, target} + (RE_W + 1)'(MAX_STEP) < {1'b0, observed_q}))
+    else if (limited && ({1'b0, target} + (RE_W + 1)'(MAX_STEP) < {1'b0, observed_q}))
       expected = observed_q - RE_W'(MAX_STEP);
     else expected = target;
   end

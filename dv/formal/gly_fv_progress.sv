@@ -58,6 +58,7 @@ module gly_fv_progress
     input logic       [SOURCES-1:0][           4:0]            shw_group,
     input logic       [SOURCES-1:0][GROUP_BITS-1:0]            shw_mask,
     input logic       [SOURCES-1:0][GROUP_BITS-1:0][SHW_W-1:0] shw_value,
+    input logic       [SOURCES-1:0]                            shw_limit,
 
     input logic phyupd_ack
 );
@@ -168,6 +169,7 @@ module gly_fv_progress
     assign shw[s].group = shw_group[s];
     assign shw[s].mask  = shw_mask[s];
     assign shw[s].value = shw_value[s];
+    assign shw[s].limit = shw_limit[s];
   end
 
   gly_seq #(

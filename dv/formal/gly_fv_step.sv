@@ -17,16 +17,17 @@ module gly_fv_step
     input logic       [        9:0]                            win_len,
     input logic                                                win_req,
     input logic                                                win_tracking,
+    input logic                                                win_withdraw,
     input logic       [SOURCES-1:0]                            shw_valid,
     input code_kind_e [SOURCES-1:0]                            shw_kind,
     input logic       [SOURCES-1:0][    RANK_W-1:0]            shw_rank,
     input logic       [SOURCES-1:0][           4:0]            shw_group,
     input logic       [SOURCES-1:0][GROUP_BITS-1:0]            shw_mask,
     input logic       [SOURCES-1:0][GROUP_BITS-1:0][SHW_W-1:0] shw_value,
+    input logic       [SOURCES-1:0]                            shw_limit,
     input logic                                                phyupd_ack
 );
 
-  localparam int TRACKING = 1;
   localparam int MAX_STEP = 2;
 
   gly_cfg_if #(
@@ -57,11 +58,13 @@ module gly_fv_step
 
   logic phyupd_req;
   logic [1:0] phyupd_type;
+  logic [SOURCES-1:0] shw_ready;
 
   assign cfg.apply = apply;
   assign cfg.win_len = win_len;
   assign win.req = win_req;
   assign win.tracking = win_tracking;
+  assign win.withdraw = win_withdraw;
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
     assign shw[s].valid = shw_valid[s];
@@ -70,6 +73,8 @@ module gly_fv_step
     assign shw[s].group = shw_group[s];
     assign shw[s].mask  = shw_mask[s];
     assign shw[s].value = shw_value[s];
+    assign shw[s].limit = shw_limit[s];
+    assign shw_ready[s] = shw[s].ready;
   end
 
   gly_upd #(
@@ -123,7 +128,6 @@ module gly_fv_step
   logic live_q;
   logic window_q;
   logic granted_q;
-  logic tracking_q;
   logic [SLOTS-1:0][PER_GROUP-1:0][RE_W-1:0] codes_q;
   logic [SLOTS-1:0][PER_GROUP-1:0][RE_W-1:0] base;
   logic [SLOTS-1:0] group_changed;
@@ -133,7 +137,6 @@ module gly_fv_step
     live_q <= rst_n;
     window_q <= phyupd_req;
     granted_q <= phyupd_req && phyupd_ack;
-    tracking_q <= phyupd_req && (phyupd_type == 2'(TRACKING));
     codes_q <= codes;
     if (!phyupd_req) base <= codes;
   end
@@ -147,17 +150,69 @@ module gly_fv_step
     else group_seen <= group_seen | group_changed;
   end
 
-  // distance from the value before the window
+  // limit flags of the codes
+  // The wrapper keeps the limit of the last accepted write to every code. A
+  // group's step is computed two cycles before its codes change, from the
+  // flags as they stood then.
+  logic [SLOTS-1:0][PER_GROUP-1:0] limit_design;
+  logic [1:0][SLOTS-1:0][PER_GROUP-1:0] limit_model;
+  logic [1:0][SLOTS-1:0][PER_GROUP-1:0] limit_history;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_limit
+    for (genvar b = 0; b < GROUP_BITS; b++) begin : g_bit
+      assign limit_design[s][2*b]   = u_upd.limit_q[s].rd[b];
+      assign limit_design[s][2*b+1] = u_upd.limit_q[s].wr[b];
+    end
+    assign limit_design[s][2*GROUP_BITS]   = u_upd.limit_q[s].re;
+    assign limit_design[s][2*GROUP_BITS+1] = u_upd.limit_q[s].wdqs;
+    assign limit_design[s][2*GROUP_BITS+2] = u_upd.limit_q[s].vref;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_model <= '0;
+    end else begin
+      limit_model[1] <= limit_model[0];
+      for (int src = 0; src < SOURCES; src++) begin
+        if (shw_valid[src] && shw_ready[src] && (shw_group[src] < 5'(GROUPS))
+            && (int'(shw_rank[src]) < RANKS)) begin
+          for (int s = 0; s < SLOTS; s++) begin
+            if (int'(shw_rank[src]) * GROUPS + int'(shw_group[src]) == s) begin
+              for (int b = 0; b < GROUP_BITS; b++) begin
+                if (shw_kind[src] == CODE_RD && shw_mask[src][b])
+                  limit_model[0][s][2*b] <= shw_limit[src];
+                if (shw_kind[src] == CODE_WR && shw_mask[src][b])
+                  limit_model[0][s][2*b+1] <= shw_limit[src];
+              end
+              if (shw_kind[src] == CODE_RE && shw_mask[src][0])
+                limit_model[0][s][2*GROUP_BITS] <= shw_limit[src];
+              if (shw_kind[src] == CODE_WDQS && shw_mask[src][0])
+                limit_model[0][s][2*GROUP_BITS+1] <= shw_limit[src];
+              if (shw_kind[src] == CODE_VREF && shw_mask[src][0])
+                limit_model[0][s][2*GROUP_BITS+2] <= shw_limit[src];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) limit_history <= {limit_history[0], limit_design};
+
+  // A limited code moves at most two steps in a window, a group changes once
+  // per window, and every flag holds the limit of the last write to its code.
   always_comb begin
     logic [RE_W:0] distance;
     for (int s = 0; s < SLOTS; s++) begin
       for (int c = 0; c < PER_GROUP; c++) begin
         distance = (codes[s][c] > base[s][c]) ? {1'b0, codes[s][c]} - {1'b0, base[s][c]}
                                               : {1'b0, base[s][c]} - {1'b0, codes[s][c]};
-        if (started && live_q && tracking_q) assert (distance <= (RE_W + 1)'(MAX_STEP));
+        if (started && live_q && limit_history[1][s][c] && (codes[s][c] != codes_q[s][c]))
+          assert (distance <= (RE_W + 1)'(MAX_STEP));
       end
-      if (started && live_q && tracking_q) assert (!(group_changed[s] && group_seen[s]));
+      if (started && live_q && window_q) assert (!(group_changed[s] && group_seen[s]));
     end
+    if (started && live_q) assert (limit_design == limit_model[1]);
   end
 
 `ifndef FV_PROPERTY_ONLY

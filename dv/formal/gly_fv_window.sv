@@ -17,12 +17,14 @@ module gly_fv_window
     input logic       [        9:0]                            win_len,
     input logic                                                win_req,
     input logic                                                win_tracking,
+    input logic                                                win_withdraw,
     input logic       [SOURCES-1:0]                            shw_valid,
     input code_kind_e [SOURCES-1:0]                            shw_kind,
     input logic       [SOURCES-1:0][    RANK_W-1:0]            shw_rank,
     input logic       [SOURCES-1:0][           4:0]            shw_group,
     input logic       [SOURCES-1:0][GROUP_BITS-1:0]            shw_mask,
     input logic       [SOURCES-1:0][GROUP_BITS-1:0][SHW_W-1:0] shw_value,
+    input logic       [SOURCES-1:0]                            shw_limit,
     input logic                                                phyupd_ack
 );
 
@@ -59,6 +61,7 @@ module gly_fv_window
   assign cfg.win_len = win_len;
   assign win.req = win_req;
   assign win.tracking = win_tracking;
+  assign win.withdraw = win_withdraw;
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
     assign shw[s].valid = shw_valid[s];
@@ -67,6 +70,7 @@ module gly_fv_window
     assign shw[s].group = shw_group[s];
     assign shw[s].mask  = shw_mask[s];
     assign shw[s].value = shw_value[s];
+    assign shw[s].limit = shw_limit[s];
   end
 
   gly_upd #(

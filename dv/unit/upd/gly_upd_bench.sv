@@ -37,6 +37,7 @@ module gly_upd_bench
   localparam int CLAMP_WAIT = 4;
   localparam int DONE_TIMEOUT = 4000;
   localparam int TRACK_REACH = 256;
+  localparam int CLOSE_SLACK = 4;
 
   localparam int KIND_RD = 0;
   localparam int KIND_WR = 1;
@@ -65,6 +66,7 @@ module gly_upd_bench
   logic [1:0] req_type;
   logic master_req;
   logic master_tracking;
+  logic master_withdraw;
   logic apply_pulse;
   logic [9:0] win_len;
 
@@ -75,6 +77,7 @@ module gly_upd_bench
   logic [4:0] src_group[SOURCES];
   logic [GROUP_BITS-1:0] src_mask[SOURCES];
   logic [GROUP_BITS-1:0][SHW_W-1:0] src_value[SOURCES];
+  logic src_limit[SOURCES];
 
   gly_cfg_if #(
       .RANKS(RANKS),
@@ -106,6 +109,7 @@ module gly_upd_bench
   assign cfg.win_len = win_len;
   assign win.req = master_req;
   assign win.tracking = master_tracking;
+  assign win.withdraw = master_withdraw;
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
     assign shw[s].valid = src_valid[s];
@@ -114,6 +118,7 @@ module gly_upd_bench
     assign shw[s].group = src_group[s];
     assign shw[s].mask  = src_mask[s];
     assign shw[s].value = src_value[s];
+    assign shw[s].limit = src_limit[s];
     assign src_ready[s] = shw[s].ready;
   end
 
@@ -208,6 +213,14 @@ module gly_upd_bench
   int hist_next[CODES];
   int clamp_queue[$];
 
+  // step limit per code, with the cycle of its last change
+  bit limit_m[CODES];
+  int limit_changed[CODES];
+  int slot_written[SLOTS];
+  // A write that makes a pending slot clean can meet the slot's pick, which
+  // then spends budget without a visible change.
+  int last_restore;
+
   int cycle;
   bit prev_rst_n;
   int last_accept;
@@ -249,6 +262,9 @@ module gly_upd_bench
   int windows;
   int applications;
   int tracking_applications;
+  int limited_applications;
+  int late_closes;
+  int withdraw_holds;
   int order_checks;
   int rotations;
   int bound_checks;
@@ -312,6 +328,12 @@ module gly_upd_bench
       for (int k = 0; k < HIST; k++) hist_until[c][k] = -1000000;
     end
     clamp_queue.delete();
+    for (int c = 0; c < CODES; c++) begin
+      limit_m[c] = 0;
+      limit_changed[c] = -1000000;
+    end
+    for (int s = 0; s < SLOTS; s++) slot_written[s] = -1000000;
+    last_restore = -1000000;
     apply_pending = 0;
     ack_low_seen = 1;
     granted = 0;
@@ -350,6 +372,18 @@ module gly_upd_bench
     return 0;
   endfunction
 
+  // the limit of the code, or either one shortly after it changed
+  function automatic bit legal_step(int c, int current, int value);
+    if (legal_value(c, current, value, limit_m[c])) return 1;
+    if (limit_changed[c] >= cycle - LAG) return legal_value(c, current, value, !limit_m[c]);
+    return 0;
+  endfunction
+
+  function automatic void limit_set(int c, bit value);
+    if (limit_m[c] != value) limit_changed[c] = cycle;
+    limit_m[c] = value;
+  endfunction
+
   // largest class first, ties in turn from the pointer
   function automatic int best_slot(int from);
     int best = -1;
@@ -383,6 +417,7 @@ module gly_upd_bench
     int rank = int'(src_rank[s]);
     int group = int'(src_group[s]);
     bit clip = 0;
+    int class_before = (rank < RANKS && group < GROUPS) ? slot_class(rank * GROUPS + group) : 0;
     for (int i = 0; i < GROUP_BITS; i++) begin
       int value = int'($signed(src_value[s][i]));
       int c;
@@ -398,8 +433,13 @@ module gly_upd_bench
         clip  = 1;
       end
       shadow_set(c, value);
+      limit_set(c, src_limit[s]);
     end
     if (clip) clamp_queue.push_back(cycle);
+    if (rank < RANKS && group < GROUPS) begin
+      slot_written[rank*GROUPS+group] = cycle;
+      if (class_before != 0 && slot_class(rank * GROUPS + group) == 0) last_restore = cycle;
+    end
   endfunction
 
   // checks on the values of the cycle just ended
@@ -445,18 +485,19 @@ module gly_upd_bench
     for (int c = 0; c < CODES; c++) begin
       if (obs[c] == active_m[c]) continue;
       if (!(prev_req && prev_ack)) fail($sformatf("code %0d changed outside a granted cycle", c));
-      if (!legal_value(c, active_m[c], obs[c], tracking)) begin
+      if (!legal_step(c, active_m[c], obs[c])) begin
         fail($sformatf(
-             "code %0d moved %0d -> %0d, shadow %0d, tracking %0d",
+             "code %0d moved %0d -> %0d, shadow %0d, limit %0d",
              c,
              active_m[c],
              obs[c],
              shadow_m[c],
-             tracking
+             limit_m[c]
              ));
       end
-      if (tracking && (obs[c] - active_m[c] > 2 || active_m[c] - obs[c] > 2)) begin
-        fail($sformatf("code %0d moved more than two steps in tracking", c));
+      if (limit_m[c] && limit_changed[c] < cycle - LAG
+          && (obs[c] - active_m[c] > 2 || active_m[c] - obs[c] > 2)) begin
+        fail($sformatf("limited code %0d moved more than two steps", c));
       end
       if (!slot_changed[code_slot[c]]) begin
         slot_changed[code_slot[c]] = 1;
@@ -470,6 +511,12 @@ module gly_upd_bench
     if (changed_count == 1) begin
       applications++;
       if (tracking) tracking_applications++;
+      for (int j = 0; j < PER_SLOT; j++) begin
+        if (limit_m[slot_code[changed_slot][j]]) begin
+          limited_applications++;
+          break;
+        end
+      end
       if (window_applied[changed_slot]) begin
         fail($sformatf("group %0d applied twice in one window", changed_slot));
       end
@@ -494,14 +541,14 @@ module gly_upd_bench
         end
         for (int j = 0; j < PER_SLOT; j++) begin
           int c = slot_code[changed_slot][j];
-          if (obs[c] != step_model(active_m[c], shadow_m[c], tracking)) begin
+          if (obs[c] != step_model(active_m[c], shadow_m[c], limit_m[c])) begin
             fail($sformatf(
                  "code %0d of group %0d is %0d, expected %0d",
                  c,
                  changed_slot,
                  obs[c],
                  step_model(
-                     active_m[c], shadow_m[c], tracking
+                     active_m[c], shadow_m[c], limit_m[c]
                  )
                  ));
           end
@@ -527,7 +574,7 @@ module gly_upd_bench
       apply_dones++;
     end
     apply_pending = pending_now || apply_pulse;
-    want_now = master_req || master_tracking || pending_now;
+    want_now = (master_req || master_tracking || pending_now) && !master_withdraw;
 
     // handshake
     if (evt.ev_ack_drop) pointer_lost();
@@ -573,6 +620,19 @@ module gly_upd_bench
           end else if (rot_windows > rot_bound) begin
             bound_checks++;
           end
+        end
+      end
+    end
+
+    // a window with budget left ends with no group pending that it has not applied
+    if (prev_req && !req && granted && prev_ack && prev_want && want_now
+        && window_count < window_limit && last_restore < window_start - LAG) begin
+      late_closes++;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!window_applied[s] && slot_class(s) != 0 && slot_written[s] < cycle - CLOSE_SLACK) begin
+          fail($sformatf("window ended with group %0d pending, %0d of %0d applied", s,
+                         window_count, window_limit));
+          break;
         end
       end
     end
@@ -693,6 +753,7 @@ module gly_upd_bench
     src_kind[s]  = code_kind_e'(kind);
     src_rank[s]  = RANK_W'(rank);
     src_group[s] = 5'(group);
+    src_limit[s] = (s == 3) && (style == STYLE_TRACK);
     src_mask[s]  = (restore || rnd(3) == 0) ? '1 : GROUP_BITS'(rnd(1 << GROUP_BITS));
     if (src_mask[s] == '0) src_mask[s][rnd(GROUP_BITS)] = 1'b1;
     for (int i = 0; i < GROUP_BITS; i++) begin
@@ -799,6 +860,7 @@ module gly_upd_bench
     src_kind[s]  = code_kind_e'(kind);
     src_rank[s]  = RANK_W'(rank);
     src_group[s] = 5'(group);
+    src_limit[s] = s == 3;
     src_mask[s]  = mask;
     for (int i = 0; i < GROUP_BITS; i++) src_value[s][i] = SHW_W'(value + i);
     src_valid[s] = 1;
@@ -877,6 +939,7 @@ module gly_upd_bench
   // distinct error classes in a quiet shadow, applied in training or tracking windows
   task automatic test_order(bit tracking);
     int offsets[10] = '{1, 2, 3, 5, 9, 17, 33, 40, 4, 2};
+    int source = tracking ? 3 : 0;
     for (int n = 0; n < 12; n++) begin
       int slot = rnd(SLOTS);
       int kind = rnd(5);
@@ -889,12 +952,13 @@ module gly_upd_bench
       );
       int target = active_m[c] + ((rnd(2) != 0) ? offsets[rnd(10)] : -offsets[rnd(10)]);
       if (target < 0 || target > kind_limit(kind)) target = active_m[c] - (target - active_m[c]);
-      src_kind[0] = code_kind_e'(kind);
-      src_rank[0] = RANK_W'(rank);
-      src_group[0] = 5'(group);
-      src_mask[0] = GROUP_BITS'(1);
-      src_value[0][0] = SHW_W'(target);
-      src_valid[0] = 1;
+      src_kind[source] = code_kind_e'(kind);
+      src_rank[source] = RANK_W'(rank);
+      src_group[source] = 5'(group);
+      src_mask[source] = GROUP_BITS'(1);
+      src_value[source][0] = SHW_W'(target);
+      src_limit[source] = tracking;
+      src_valid[source] = 1;
       sources_off();
     end
     repeat (QUIET + 4) tick();
@@ -913,6 +977,7 @@ module gly_upd_bench
     src_kind[s]  = code_kind_e'(kind);
     src_rank[s]  = RANK_W'(rank);
     src_group[s] = 5'(group);
+    src_limit[s] = s == 3;
     src_mask[s]  = '1;
     for (int i = 0; i < GROUP_BITS; i++) begin
       int c = (kind <= KIND_WR) ? code_index(
@@ -966,7 +1031,7 @@ module gly_upd_bench
     end
     for (int s = 0; s < SLOTS; s++) begin
       if (!rot_slot[s]) continue;
-      write_group(0, KIND_RE, s / GROUPS, s % GROUPS, 200 + rnd(50));
+      write_group(3, KIND_RE, s / GROUPS, s % GROUPS, 200 + rnd(50));
       sources_off();
     end
     win_len = 10'(length);
@@ -1008,6 +1073,33 @@ module gly_upd_bench
     end
     ctl_stall = 0;
     train_until_clean(0);
+  endtask
+
+  // a firmware request held off by the master while it is not granted
+  task automatic test_fw_withdraw();
+    for (int n = 0; n < 4; n++) begin
+      int start = apply_dones;
+      write_now(4, KIND_VREF, rnd(RANKS), rnd(GROUPS), '1, 10 + rnd(100));
+      ctl_stall = 1;
+      apply_pulse = 1;
+      for (int t = 0; t < 200 && !req; t++) tick();
+      if (!req) fail("no request for a firmware apply");
+      repeat (1 + rnd(8)) tick();
+      master_withdraw = 1;
+      repeat (2) tick();
+      if (req) fail("firmware request not withdrawn");
+      for (int t = 0; t < 50; t++) begin
+        tick();
+        if (req) fail("request raised while withdrawn");
+      end
+      if (!code.dirty_any) fail("withdrawn codes no longer pending");
+      if (apply_dones != start) fail("apply done while withdrawn");
+      withdraw_holds++;
+      master_withdraw = 0;
+      ctl_stall = 0;
+      for (int t = 0; t < DONE_TIMEOUT && apply_dones == start; t++) tick();
+      if (apply_dones == start) fail("apply done never came after the withdrawal");
+    end
   endtask
 
   task automatic test_training(int rounds);
@@ -1127,6 +1219,9 @@ module gly_upd_bench
     windows = 0;
     applications = 0;
     tracking_applications = 0;
+    limited_applications = 0;
+    late_closes = 0;
+    withdraw_holds = 0;
     order_checks = 0;
     rotations = 0;
     bound_checks = 0;
@@ -1147,6 +1242,7 @@ module gly_upd_bench
       src_group[s] = '0;
       src_mask[s]  = '0;
       src_value[s] = '0;
+      src_limit[s] = 0;
     end
     style = STYLE_RANDOM;
     clamp_percent = 0;
@@ -1158,6 +1254,7 @@ module gly_upd_bench
     ack = 0;
     master_req = 0;
     master_tracking = 0;
+    master_withdraw = 0;
     apply_pulse = 0;
     win_len = 10'd64;
     rst_n = 0;
@@ -1171,6 +1268,7 @@ module gly_upd_bench
     for (int n = 0; n < 6; n++) test_order(1);
     for (int n = 0; n < 4; n++) test_rotation();
     test_withdraw();
+    test_fw_withdraw();
     test_race();
     test_training(8);
     test_tracking(BUSY_CYCLES / 2);
@@ -1195,6 +1293,9 @@ module gly_upd_bench
     if (ack_drops == 0) fail("no early acknowledge drop seen");
     if (withdrawals == 0) fail("no withdrawal seen");
     if (apply_dones == 0) fail("no firmware apply seen");
+    if (limited_applications == 0) fail("no application of a limited slot seen");
+    if (late_closes == 0) fail("no window end with budget left checked");
+    if (withdraw_holds == 0) fail("no withdrawn firmware request seen");
     if (fw_overtakes == 0) fail("no firmware write taken ahead of an engine");
 
     $display(
@@ -1204,6 +1305,8 @@ module gly_upd_bench
     $display("%s: %0d dones, %0d clamps, %0d ack drops, %0d withdrawals, %0d applies, %0d errors",
              name, dones, clamps, ack_drops, withdrawals, apply_dones, errors);
     $display("%s: %0d firmware writes taken ahead of an engine", name, fw_overtakes);
+    $display("%s: %0d limited applications, %0d window ends with budget left checked", name,
+             limited_applications, late_closes);
     finished = 1;
   end
 
