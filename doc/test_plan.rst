@@ -88,13 +88,16 @@ and is counted into the test result.
        which a code changes.
    * - ``gly_chk_carry``
      - The coarse and fine fields of one code change together. A code changes
-       at most once per window, so a carry that lands in two cycles fails. In
-       a tracking window a code moves at most 2 fine steps per change, so the
-       first half of a split carry shows as a jump of about one UI and fails.
+       at most once per window, so a carry that lands in two cycles fails. A
+       code whose shadow limit flag is set moves at most 2 fine steps per
+       change, so the first half of a split carry shows as a jump of about one
+       UI and fails.
    * - ``gly_chk_step``
-     - In a tracking window (``phyupd_type`` 1) no code moves more than 2 fine
-       steps from its value before the window, and the codes of one
-       (rank, group) change in at most one cycle.
+     - A code whose shadow limit flag was set when its step was computed (two
+       clocks before it changes) moves no more than 2 fine steps from its
+       value before the window, in a window of any type. The codes of one
+       (rank, group) change in at most one cycle of a window. The limit flags
+       are internal, so on the netlist only the second rule is checked.
    * - ``gly_chk_ledger``
      - A model of the outstanding reads is kept from the command port. Every
        pop of the ledger has a read behind it, matches the oldest read in
@@ -262,6 +265,16 @@ Main path and robustness
        request.
      - ``ABORTED`` in the clock after the write, the request withdrawn
        within 64 clocks, restore as in ``grant_timeout``.
+   * - ``apply_withdraw``
+     - A code-window write and ``CTRL.APPLY`` with grants withheld, then a
+       table and a read-eye step started while the firmware request waits.
+       Once with ``CTRL.ABORT`` 2,000 clocks into the program, once with a
+       ``STEP_TIMEOUT`` of 20,000 clocks.
+     - The firmware request withdrawn within 2 clocks of the step end, no
+       request during cleanup, the request raised again with the code still
+       pending and ``STATUS.DIRTY`` set, then with grants back the written
+       code on the port, ``APPLY_DONE`` set and the read codes and Vref at
+       their start values.
    * - ``stuck_cleanup``
      - The controller stops accepting commands for good 300 commands into the
        sweep. ``STEP_TIMEOUT`` 20,000, ``CLEANUP_TIMEOUT`` 2,000.
@@ -457,6 +470,16 @@ Leveling, gate, targets and tracking
        shadow writes and the code ports. Each group of the largest class is
        applied within ``ceil(D / WIN_LEN)`` windows, ``D`` being the size of
        that class, and the class holds more groups than the windows take.
+   * - ``track_apply_limit``
+     - After training and a stop, a code-window write and ``CTRL.APPLY`` with
+       grants withheld, then tracking started by an empty program without
+       settle and a read ramp of one step per 1,000 clocks. Grants return when
+       a quarter of the lanes have a read target more than 2 steps from their
+       code, or after 60,000 clocks.
+     - The first window after the grant has ``phyupd_type`` 2. In it no read
+       or write code moves more than 2 fine steps, and at least one read code
+       takes a full two-step move. The test reports how many lanes had a read
+       target or a channel centre more than 2 steps away at the grant.
    * - ``track_reset``, ``track_apb``
      - Reset during tracking, APB result reads during tracking.
      - Clean rerun, results unchanged and readable.

@@ -685,6 +685,7 @@
       "early_close": t_early_close();
       "grant_timeout": t_grant_timeout();
       "abort_pending": t_abort_pending();
+      "apply_withdraw": t_apply_withdraw();
       "stuck_cleanup": t_stuck_cleanup();
       "reset_mid_sweep": t_reset_mid_sweep();
       default: ran = 0;
@@ -789,6 +790,7 @@
       "track_apb": t_track_apb();
       "track_osc_bound": t_track_osc_bound();
       "track_fair": t_track_fair();
+      "track_apply_limit": t_track_apply_limit();
       default: ran = 0;
     endcase
     test_class_end(ran);

@@ -158,6 +158,119 @@
                          withdraw_cycle - abort_cycle, clocks);
   endtask
 
+  // A firmware request open across a program start is withdrawn by the
+  // program's cleanup, and its codes wait for the next window.
+  localparam int WITHDRAW_BOUND = 2;
+  longint unsigned withdraw_fall_cycle = 0;
+
+  task automatic apply_withdraw_round(bit by_abort, int code, output longint delay);
+    gly_step_list_t steps;
+    longint clocks;
+    longint unsigned end_cycle;
+    longint unsigned abort_cycle;
+    bit [31:0] word;
+    int ends;
+    string what;
+
+    what = by_abort ? "apply_withdraw ABORT" : "apply_withdraw TIMEOUT";
+    ver_timeouts(by_abort ? 32'h000F_FFFF : 20000, 4096);
+    steps = '{STEP_TABLE, STEP_READ_EYE};
+    ver_program(steps);
+    ver_load_cfg();
+    ver_snapshot_codes();
+
+    // firmware request open, grant withheld
+    ctrl.withhold_grant = 1;
+    ver_write(REG_IRQ_STATUS, 32'h1FF);
+    ver_code_write(0, CODE_WDQS, 0, code);
+    ver_read(REG_CTRL, word);
+    ver_write(REG_CTRL, (word & ~32'hF) | 32'h4);
+    for (int i = 0; i < 200 && !phyupd_req; i++) @(posedge clk);
+    if (!phyupd_req || phyupd_type != 2'd2)
+      tb_error($sformatf("%s: no firmware request after APPLY (req %0d type %0d)", what, phyupd_req,
+                         phyupd_type));
+
+    ends = ver_step_ends;
+    ver_start(4'b0001);
+    withdraw_fall_cycle = 0;
+    fork
+      begin
+        while (phyupd_req) @(posedge clk);
+        withdraw_fall_cycle = cycle;
+      end
+    join_none
+    if (by_abort) begin
+      wait_clocks(2000);
+      if (!phyupd_req) tb_error($sformatf("%s: request not open when the ABORT was written", what));
+      ver_abort(abort_cycle);
+    end
+    // an abort between steps ends the program without a step end
+    if (by_abort) begin
+      end_cycle = abort_cycle + 1;
+      wait_clocks(1);
+    end else begin
+      while (ver_step_ends == ends) @(posedge clk);
+      end_cycle = ver_step_end_cycles[$];
+    end
+    for (int i = 0; i < 64 && withdraw_fall_cycle == 0; i++) @(posedge clk);
+    if (withdraw_fall_cycle == 0) begin
+      tb_error($sformatf("%s: firmware request still up 64 clocks after the step end", what));
+      delay = 64;
+    end else begin
+      delay = longint'(withdraw_fall_cycle) - longint'(end_cycle);
+      if (delay < 0 || delay > longint'(WITHDRAW_BOUND))
+        tb_error($sformatf("%s: request withdrawn %0d clocks after the step end, bound %0d", what,
+                           delay, WITHDRAW_BOUND));
+    end
+
+    // no request while cleanup runs, then the firmware request again
+    while (dut.evt.busy) begin
+      @(posedge clk);
+      if (phyupd_req) begin
+        tb_error($sformatf("%s: request raised during cleanup", what));
+        break;
+      end
+    end
+    ver_wait_idle(RUN_LIMIT, clocks);
+    ver_expect_irq(by_abort ? 4 : 3, 1, what);
+    for (int i = 0; i < 200 && !phyupd_req; i++) @(posedge clk);
+    if (!phyupd_req || phyupd_type != 2'd2)
+      tb_error($sformatf("%s: firmware request not raised again after cleanup", what));
+    ver_read(REG_STATUS, word);
+    if (!word[2]) tb_error($sformatf("%s: STATUS.DIRTY clear before the next window", what));
+    if (int'({wdqs_coarse[0][0], wdqs_fine[0][0]}) == code)
+      tb_error($sformatf("%s: firmware code applied without a window", what));
+
+    // the next window applies the firmware code and the restore
+    ctrl.withhold_grant = 0;
+    for (int i = 0; i < 200000 && !dut.evt.ev_apply_done; i++) @(posedge clk);
+    wait_clocks(4);
+    ver_expect_irq(8, 1, $sformatf("%s APPLY_DONE", what));
+    if (int'({wdqs_coarse[0][0], wdqs_fine[0][0]}) != code)
+      tb_error($sformatf("%s: write DQS code %0d after the window, written %0d", what,
+                         int'({wdqs_coarse[0][0], wdqs_fine[0][0]}), code));
+    if (ver_count_moved(0, 0) > 0)
+      tb_error($sformatf("%s: %0d codes not restored after the next window", what,
+                         ver_count_moved(0, 0)));
+    ver_read(REG_STATUS, word);
+    if (word[2]) tb_error($sformatf("%s: STATUS.DIRTY still set after the window", what));
+  endtask
+
+  task automatic t_apply_withdraw();
+    longint abort_delay;
+    longint timeout_delay;
+    int centre;
+
+    chan.randomize_target(1.0, 3.0, 0.4, 0.6, 3);
+    ver_backpressure();
+    ver_setup(.n(4));
+    centre = 1 << (FINE_W + 1);
+    apply_withdraw_round(1, centre + 5, abort_delay);
+    apply_withdraw_round(0, centre - 3, timeout_delay);
+    ver_note = $sformatf("firmware request withdrawn %0d clocks after the aborted step ended and %0d after the timed-out one (bound %0d)",
+                         abort_delay, timeout_delay, WITHDRAW_BOUND);
+  endtask
+
   task automatic t_stuck_cleanup();
     gly_step_list_t steps;
     longint clocks;

@@ -1157,6 +1157,129 @@
 
   // A steep read ramp keeps most groups pending in one class while a short window
   // takes only some of them.
+  // A firmware request that is open when tracking starts also takes the
+  // tracking targets, which keep their step limit in its window.
+  localparam int APPLY_LIMIT_HOLD = 60_000;
+
+  function automatic int track_far_targets();
+    int far;
+    far = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (track_shadow[0][r][l] - port_rd(r, l) > 2 || port_rd(r, l) - track_shadow[0][r][l] > 2)
+          far++;
+      end
+    end
+    return far;
+  endfunction
+
+  task automatic t_track_apply_limit();
+    longint clocks;
+    longint stop_clocks;
+    gly_step_list_t steps;
+    bit [31:0] word;
+    int before_rd[RANKS][LANES];
+    int before_wr[RANKS][LANES];
+    int far_targets;
+    int far_channel;
+    int toward;
+    int moved;
+    int full_steps;
+    int step;
+    int window_type;
+    longint unsigned held;
+
+    track_channel(80, 1);
+    ver_backpressure();
+    track_setup();
+    track_start_watch();
+    track_train("track_apply_limit", clocks);
+    track_age_on = 0;
+    track_stop("track_apply_limit", stop_clocks);
+    track_controller(0);
+
+    // firmware request open, grant withheld
+    ctrl.withhold_grant = 1;
+    ver_code_write(0, CODE_WDQS, 0, int'({wdqs_coarse[0][0], wdqs_fine[0][0]}) + 1);
+    ver_read(REG_CTRL, word);
+    ver_write(REG_CTRL, (word & ~32'hF) | 32'h4);
+    for (int i = 0; i < 200 && !phyupd_req; i++) @(posedge clk);
+    if (!phyupd_req || phyupd_type != 2'd2)
+      tb_error($sformatf("track_apply_limit: no firmware request after APPLY (req %0d type %0d)",
+                         phyupd_req, phyupd_type));
+
+    // tracking from an empty program without settle
+    steps = '{};
+    ver_program(steps);
+    ver_write(REG_IRQ_STATUS, 32'h1FF);
+    track_ctrl(ALL_RANKS, 0, 1, 1);
+    held = cycle;
+    do begin
+      wait_clocks(16);
+      ver_read(REG_STATUS, word);
+    end while (!word[1] && cycle - held < 20_000);
+    if (!word[1]) tb_error("track_apply_limit: tracking did not start");
+    if (!phyupd_req || phyupd_type != 2'd2 || phyupd_ack)
+      tb_error("track_apply_limit: firmware request not open when tracking started");
+
+    // hold the grant until tracking targets lie more than two steps away
+    track_mirror_reset();
+    track_ramp(1.0 / 1000.0, 0.0);
+    held = cycle;
+    while (cycle - held < APPLY_LIMIT_HOLD && track_far_targets() < LANES / 4) wait_clocks(16);
+    far_targets = track_far_targets();
+    far_channel = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        before_rd[r][l] = port_rd(r, l);
+        before_wr[r][l] = port_wr(r, l);
+        if (real_abs(track_read_expected(r, l) - real'(before_rd[r][l])) > 2.0) far_channel++;
+      end
+    end
+    if (far_targets == 0)
+      tb_error($sformatf("track_apply_limit: no tracking target more than two steps from its code after %0d clocks",
+                         cycle - held));
+
+    // the firmware window
+    ctrl.withhold_grant = 0;
+    held = cycle;
+    while (!(phyupd_req && phyupd_ack) && cycle - held < 20_000) @(posedge clk);
+    window_type = int'(phyupd_type);
+    if (!(phyupd_req && phyupd_ack)) tb_error("track_apply_limit: window never granted");
+    else if (window_type != 2)
+      tb_error($sformatf("track_apply_limit: first window after the grant has phyupd_type %0d, expected 2",
+                         window_type));
+    while (phyupd_req && cycle - held < 40_000) @(posedge clk);
+    wait_clocks(2);
+
+    // at most two fine steps for every tracked code, toward the channel
+    moved = 0;
+    full_steps = 0;
+    toward = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        step = port_rd(r, l) - before_rd[r][l];
+        if (step != 0) moved++;
+        if (step == 2 || step == -2) full_steps++;
+        if (step != 0 && (real'(step) * (track_read_expected(r, l) - real'(before_rd[r][l])) > 0.0))
+          toward++;
+        if (step > 2 || step < -2)
+          tb_error($sformatf("track_apply_limit: rank %0d lane %0d read code moved %0d -> %0d in the firmware window, channel %0.2f",
+                             r, l, before_rd[r][l], port_rd(r, l), track_read_expected(r, l)));
+        step = port_wr(r, l) - before_wr[r][l];
+        if (step > 2 || step < -2)
+          tb_error($sformatf("track_apply_limit: rank %0d lane %0d write code moved %0d -> %0d in the firmware window",
+                             r, l, before_wr[r][l], port_wr(r, l)));
+      end
+    end
+    if (full_steps == 0)
+      tb_error("track_apply_limit: no read code took a full two-step move in the firmware window");
+    ctrl.withhold_grant = 0;
+    track_stop("track_apply_limit", stop_clocks);
+    ver_note = $sformatf("%0d tracking targets and %0d channel centres more than two steps away at the grant, window type %0d, %0d read codes moved (%0d by two steps, %0d toward the channel)",
+                         far_targets, far_channel, window_type, moved, full_steps, toward);
+  endtask
+
   task automatic t_track_fair();
     longint clocks;
     longint stop_clocks;
