@@ -35,6 +35,18 @@ Failing tests
   step of the centre at hand-off, but the test allows a code that starts that
   close to move by one step at most.
 
+* ``apply_withdraw`` fails: the firmware request of ``CTRL.APPLY`` stays up
+  (``phyupd_type`` 2) while the program started after it issues commands, and
+  ``gly_chk_handshake`` fails every new command presented while a
+  non-tracking window is requested. The block does not hold off a program's
+  commands, nor a firmware request, when one meets the other. Found by
+  reading the checker; the test was not run before this entry was written.
+* ``track_apply_limit`` fails: tracking issues its reads while the firmware
+  request that was open when tracking started waits for its grant, which
+  ``gly_chk_handshake`` fails for the reason given for ``apply_withdraw``.
+  Found by reading the checker; the test was not run before this entry was
+  written.
+
 Surviving mutants
 -----------------
 
