@@ -209,7 +209,11 @@
       end_cycle = abort_cycle + 1;
       wait_clocks(1);
     end else begin
-      while (ver_step_ends == ends) @(posedge clk);
+      // the table step ends normally first
+      end_cycle = cycle + 200000;
+      while (!(ver_step_ends != ends && ver_last_status == SST_TIMEOUT) && cycle < end_cycle)
+        @(posedge clk);
+      if (ver_last_status != SST_TIMEOUT) tb_error($sformatf("%s: no step timed out", what));
       end_cycle = ver_step_end_cycles[$];
     end
     for (int i = 0; i < 64 && withdraw_fall_cycle == 0; i++) @(posedge clk);
