@@ -38,14 +38,18 @@ Failing tests
 * ``apply_withdraw`` fails: the firmware request of ``CTRL.APPLY`` stays up
   (``phyupd_type`` 2) while the program started after it issues commands, and
   ``gly_chk_handshake`` fails every new command presented while a
-  non-tracking window is requested. The block does not hold off a program's
-  commands, nor a firmware request, when one meets the other. Found by
-  reading the checker; the test was not run before this entry was written.
+  non-tracking window is requested (16 failures). The block does not hold off
+  a program's commands, nor a firmware request, when one meets the other. In
+  the abort round the request fell 1 clock after the step end and the code
+  was applied at the next window. The timeout round then waited for the end
+  of the table step instead of the timed-out step; the test was corrected
+  and has not been run since.
 * ``track_apply_limit`` fails: tracking issues its reads while the firmware
   request that was open when tracking started waits for its grant, which
-  ``gly_chk_handshake`` fails for the reason given for ``apply_withdraw``.
-  Found by reading the checker; the test was not run before this entry was
-  written.
+  ``gly_chk_handshake`` fails for the reason given for ``apply_withdraw`` (7
+  failures). The test's own checks pass: in the firmware window 160 read
+  codes moved, 151 of them by two steps and none by more, with 33 tracking
+  targets and 152 channel centres more than two steps away at the grant.
 
 Surviving mutants
 -----------------
