@@ -171,8 +171,10 @@ Weaknesses
   tracking window after hand-off. A window with budget left could end while a
   shadow write was still on its way into the class registers, which lag an
   accepted write by up to three clocks. That is fixed (see "Update window" in
-  the interface specification), but ``track_target`` has not been rerun to
-  confirm that it was the cause.
+  the interface specification). ``track_target`` still fails with the same
+  figures after the fix (3 lanes over, worst read error 3.22 steps), and
+  whether rank-1 groups still keep their codes at the first window has not
+  been checked.
 * Mutant row 21 is caught only by the sequencer unit testbench, whose compare
   model lets ``idle`` trail a read by two clocks as the design allows.
   gly_cmp trails by one, so at the top level the fault only starts the next
