@@ -33,6 +33,22 @@ Failing tests
   step of the centre at hand-off, but the test allows a code that starts that
   close to move by one step at most.
 
+* ``apply_withdraw`` fails: the firmware request of ``CTRL.APPLY`` stays up
+  (``phyupd_type`` 2) while the program started after it issues commands, and
+  ``gly_chk_handshake`` fails every new command presented while a
+  non-tracking window is requested (16 failures). The block does not hold off
+  a program's commands, nor a firmware request, when one meets the other. In
+  the abort round the request fell 1 clock after the step end and the code
+  was applied at the next window. The timeout round then waited for the end
+  of the table step instead of the timed-out step; the test was corrected
+  and has not been run since.
+* ``track_apply_limit`` fails: tracking issues its reads while the firmware
+  request that was open when tracking started waits for its grant, which
+  ``gly_chk_handshake`` fails for the reason given for ``apply_withdraw`` (7
+  failures). The test's own checks pass: in the firmware window 160 read
+  codes moved, 151 of them by two steps and none by more, with 33 tracking
+  targets and 152 channel centres more than two steps away at the grant.
+
 Features not built
 ------------------
 
@@ -148,9 +164,22 @@ Weaknesses
   8,000 clocks a code that rests just under one step below its centre when a
   ramp starts reaches nearly 3 steps of error even when every later window
   moves it two steps, so the tracking target leaves no margin for it.
+* A window with budget left waits for shadow writes that are on their way
+  into the class registers. A stream of writes, at least one every second
+  clock, to pairs that the window has not applied and that each leave their
+  pair clean keeps the window open without applying anything. No source
+  writes at that rate, and no test or proof bounds the window's length in
+  clocks.
+* On the netlist the shadow limit flags are not visible, so ``gly_chk_step``
+  and ``gly_chk_carry`` do not check the two-step limit there.
 * In ``track_target`` some rank-1 groups keep their codes at the first
-  tracking window after hand-off. A window that closes early while shadow
-  writes are arriving is suspected but not confirmed.
+  tracking window after hand-off. A window with budget left could end while a
+  shadow write was still on its way into the class registers, which lag an
+  accepted write by up to three clocks. That is fixed (see "Update window" in
+  the interface specification). ``track_target`` still fails with the same
+  figures after the fix (3 lanes over, worst read error 3.22 steps), and
+  whether rank-1 groups still keep their codes at the first window has not
+  been checked.
 * Mutant row 21 is caught only by the sequencer unit testbench, whose compare
   model lets ``idle`` trail a read by two clocks as the design allows.
   gly_cmp trails by one, so at the top level the fault only starts the next
