@@ -1048,7 +1048,10 @@ Result and eye-map words
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A ``RESULT`` word holds [8:0] LEFT, [17:9] RIGHT, [26:18] CENTRE and
-[29:27] STATUS (0 not trained, 1 centred, 2 failed, 3 clamped). An ``EYE_MAP``
+[29:27] STATUS (0 not trained, 1 centred, 2 failed). A centre lies between
+its lane's edges, which are codes of the sweep, so it is never outside the
+code range. Codes that tracking carries past the range are reported by
+``IRQ_STATUS.CLAMP`` and leave the result words unchanged. An ``EYE_MAP``
 word holds [8:0] the narrowest width in fine steps (0 when closed),
 [12:9] the number of live lanes and [15] VALID. Words that no step has written
 since reset, or since a ``START`` whose ``RANK_EN`` included their rank, read

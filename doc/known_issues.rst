@@ -159,7 +159,6 @@ Weaknesses
   withdraw it.
 * The window type is taken when the request rises, so codes written while a
   firmware request is open are applied in a window of ``phyupd_type`` 2.
-* ``RESULT`` status 3 (clamped) is specified but no step writes it.
 * On a stop, gly_cmd presents the precharge of an open row without the WAIT
   of the entry before it and before that entry's reads are compared.
 * The job port's accepted, accepted-kind and ledger-empty outputs feed no

@@ -149,8 +149,7 @@ package gly_pkg;
   typedef enum logic [2:0] {
     LRES_NONE = 3'd0,
     LRES_CENTRED = 3'd1,
-    LRES_FAILED = 3'd2,
-    LRES_CLAMPED = 3'd3
+    LRES_FAILED = 3'd2
   } lane_status_e;
 
   typedef struct packed {

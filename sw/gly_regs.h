@@ -306,8 +306,7 @@ enum gly_table_cmd {
 enum gly_lane_status {
   GLY_LANE_NOT_TRAINED = 0,
   GLY_LANE_CENTRED = 1,
-  GLY_LANE_FAILED = 2,
-  GLY_LANE_CLAMPED = 3
+  GLY_LANE_FAILED = 2
 };
 
 enum gly_result_kind {

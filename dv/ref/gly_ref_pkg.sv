@@ -12,7 +12,6 @@ package gly_ref_pkg;
   localparam int RES_NONE = 0;
   localparam int RES_CENTRED = 1;
   localparam int RES_FAILED = 2;
-  localparam int RES_CLAMPED = 3;
 
   typedef struct {
     int left;
