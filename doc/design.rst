@@ -140,6 +140,63 @@ lane that travels. The round counter and the count of quiet rounds stay in
 ``gly_trk``. After the rounds a hand-off pass of the same datapath writes the
 rounded phase of every lane, with the lead product forced to zero.
 
+Write loop budget
+-----------------
+
+The write loop takes its phase straight from the oscillator count, which the
+channel model moves by four counts per fine step of write drift and rounds to
+whole counts. There is no phase filter, so the phase error is the count's
+rounding (an eighth of a step) plus the drift over the count's age that the
+rate does not yet cover. The rate is a first-order loop on the count's
+innovation. With ``KI_SHIFT`` 14 and a count every 2,000 clocks each count
+removes about an eighth of the rate error, and a rate of 2^-12 count per clock
+(about a quarter of the tracking ramp) turns the target's rounding toward the
+drift.
+
+The worst case for the lead is a ramp of one step per 4,000 clocks that starts
+just after a window. By the next window the centre has moved two steps, and a
+code that the window does not move by two keeps its shortfall for good. The
+target rounds toward the drift, so it asks for two steps as long as the terms
+below stay under one step. The figures hold for ``PERIOD`` 2,000, ``WAIT`` 200,
+two ranks, ``LEAD`` 8,000, ``TRK_GAIN`` 64 and grants on a fixed grid of
+8,000 clocks.
+
+==========================================  =========  ================================
+Term                                        Steps      Origin
+==========================================  =========  ================================
+offset of the code before the ramp          0.63       half a count (0.13) and the
+                                                       rounding of a target at rest
+                                                       (0.5)
+phase lag at the apply, age included        0.12       a count up to 2,500 clocks old,
+                                                       extrapolated by the rate known
+                                                       at the window
+rounding of the target                      0          toward the drift
+phase noise, three sigma                    0          none beyond the count's rounding
+lead from the rate estimate                 0 or more
+sum                                         0.75       under one step
+==========================================  =========  ================================
+
+The code then sits at most 0.63 steps behind the centre after that window and
+keeps that offset, so the write error stays within 2.63 steps, and a grant
+that comes 64 clocks late adds 0.02. A ramp that starts at any other moment
+finds a code that a window has already moved toward a target with some rate
+in it, which leaves a smaller offset.
+
+A ramp that runs through settle is the one case with a larger offset. The
+two settle counts are only a training window apart, too close to give a rate,
+so tracking starts with a rate near zero. The first tracking window can then
+apply a target without lead, and the code keeps an offset of up to 0.82
+steps, with a phase error of up to 0.45 steps at the first window that moves
+it by two.
+
+``scripts/write_loop_budget.py`` runs the loop's arithmetic as the
+specification gives it over 64 ramp start phases, eight offsets and both
+directions of the ramp. It gives a worst write error of 2.61 steps for a ramp
+that starts while tracking (phase error at the first full window within 0.12
+steps) and 2.82 steps for a ramp through settle. With oscillator noise of one
+count either way (``--noise 1``) the figures are 2.84 and 2.82, and the phase
+error at the first full window reaches 0.37 and 0.70 steps.
+
 Pipelining
 ----------
 

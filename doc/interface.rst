@@ -624,8 +624,8 @@ Settle step
 After the program has run for every enabled rank, the settle step refines the
 read codes of all enabled ranks together with edge votes on the block's own
 reads, and then corrects their write codes from the oscillator. It removes the
-drift that built up while later ranks trained and seeds the write loop's
-rate estimates.
+drift that built up while later ranks trained and brings the write loop's
+counts up to date.
 
 A vote is taken on every valid transition as defined in "Valid beats and edge
 samples". Votes are kept per (rank, lane), with the rank of a lane taken from
@@ -678,8 +678,8 @@ Then, with the read codes inside their eyes, every enabled rank that has an
 oscillator baseline is measured twice, each time followed by a training window
 that applies its write targets (see "Write loop"). The first of these windows
 also applies the hand-off read codes. Without such a rank a window of their
-own applies them. The first measurement of the step resets the rank's write
-estimate and the second seeds its rate. Settle then ends:
+own applies them. Both measurements update the rank's write estimate as in
+tracking. Settle then ends:
 
 ==============================================  ============  ===========================
 Rounds ended by                                 Result        Report
@@ -797,20 +797,25 @@ plus the clocks from the start of the read range to the end of the
 measurement).
 
 For every (rank, group) the loop keeps the last accepted count ``Y`` and a
-rate ``V`` in units of ``2^-20`` count per clock. ``dt`` is the number of
-clocks between the ends of the rank's previous accepted measurement and this
-one, saturated at 65535. For each group, with ``G`` the signed ``TRK_GAIN``:
+rate ``V`` in units of ``2^-20`` count per clock. The baseline measurement
+sets ``Y`` to ``C0`` and ``V`` to 0. ``dt`` is the number of clocks between
+the ends of the rank's previous accepted measurement and this one, saturated
+at 65535. For each group, with ``G`` the signed ``TRK_GAIN``:
 
 =========  ===================================================================
 Quantity   Value
 =========  ===================================================================
 check      ``|C - C0| <= TRK_PRED.OSC_BOUND``, or ``OSC_BOUND`` is 0
-``V'``     0 for the first measurement of a settle step, otherwise
+``V'``     ``V`` when ``dt`` is 65535, otherwise
            ``V + floor((C * 2^20 - Y * 2^20 - V * dt) / 2^KI_SHIFT)``,
            limited to ``+-(2^19 - 1)``
 ``Y'``     ``C``
 ``N``      ``(C - C0) * 2^4 + floor(V' * (LEAD + age) / 2^16)``
-``K``      ``floor((N * G / 2^8 + 2^3) / 2^4)``, limited to
+``B``      ``2^12 - 1`` when ``|V'| >= 2^8`` and ``V'`` and ``G`` have the
+           same sign (``G`` of 0 counts as positive), 0 when
+           ``|V'| >= 2^8`` and their signs differ, ``2^11`` when
+           ``|V'| < 2^8``
+``K``      ``floor((N * G + B) / 2^12)``, limited to
            ``+-(2^(COARSE_W + FINE_W) - 1)``
 =========  ===================================================================
 
@@ -820,18 +825,35 @@ as one shadow write of write codes. A group that fails the check is not
 changed at all: its state stays, no shadow write is made, and the block sets
 the sticky ``TRK_STATUS.OSC_REJECT`` and ``IRQ_STATUS.ITEM_FAIL``. Such a count
 is read through a lane outside its eye or comes from a faulty oscillator, and
-applying it would move the group's write codes far from their centre. The
-first measurement of a rank after its baseline is handled as the first of a
-settle step.
+applying it would move the group's write codes far from their centre.
 
-``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop too, and suits it when
-it is about ``log2`` of a rank's measurement period plus 3. With ``PERIOD``
-2,000, ``KI_SHIFT`` 14 and ``LEAD`` 8,000 the write error stays within the
-tracking target in the tracking tests.
-When a set of measurements fits in ``PERIOD``, the count behind a write
-target is at most ``PERIOD`` plus the length of one set old when a window
-applies it, so with ``PERIOD`` 2,000, ``WAIT`` 200 and two ranks it is at
-most about 2,500 clocks.
+``B`` rounds the target toward the drift once the rate is clearly non-zero
+(``2^-12`` count per clock, about a quarter of the tracking ramp at four
+counts per fine step), so a code that a window moves the whole way never
+trails its estimate by a rounding. A slower rate rounds to nearest, because
+the sign of a rate that small follows the noise of the counts. A count that
+comes 65535 clocks or more after the rank's previous one gives no rate, so it
+only sets ``Y``. This is usually the case at the first settle of a program,
+when a rank was measured last at its baseline and later ranks trained since,
+and after a long stop. Settle and the start of tracking do not clear ``V``, so
+tracking starts with the rate that settle or an earlier run of tracking left.
+
+``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop too, and suits it when it
+is about ``log2`` of a rank's measurement period plus 3. ``G`` converts a
+count difference into fine steps with 8 fraction bits (64 at four counts per
+fine step).
+
+Write error is measured against the lane's trained write centre (the
+``CENTRE`` field of its write ``RESULT`` word) plus the channel's write drift
+since the rank's baseline, because the oscillator sees drift only. With
+``PERIOD`` 2,000, ``WAIT`` 200, two ranks, ``KI_SHIFT`` 14 and ``LEAD`` 8,000,
+under the tracking ramp with grants on a fixed grid of 8,000 clocks, the write
+error stays within the tracking target of three fine steps whenever the ramp
+starts. A grant that comes ``d`` clocks after its slot adds ``d / 4,000``
+steps, which are not recovered. When a set of measurements fits in ``PERIOD``,
+the count behind a write target is at most ``PERIOD`` plus the length of one
+set old when a window applies it, so with ``PERIOD`` 2,000, ``WAIT`` 200 and
+two ranks it is at most about 2,500 clocks.
 
 In tracking, a measurement set starts at hand-off and then every
 ``TRK_OSC.PERIOD`` clocks (0 turns the write loop off), independently of

@@ -133,6 +133,14 @@ Weaknesses
 * A code-window write can wait for one latency-step burst of the sequencer
   (one item per group) at the shadow port, which the refusal of the window
   while a step runs rules out in use.
+* Under a ramp that runs through settle, the write loop starts tracking with
+  a rate near zero, because the two settle counts of a rank are only a
+  training window apart. The first tracking window can then apply a write
+  target without lead. The loop arithmetic run by
+  ``scripts/write_loop_budget.py`` leaves a code up to 0.82 steps behind after
+  the first window that moves it by two, with a phase error there of up to
+  0.45 steps, or 0.70 steps (over half a step) with oscillator noise of one
+  count. The worst write error in that run is 2.82 steps.
 * ``track_settle_write`` passes at exactly 3.00 steps, the limit, so its
   margin is nil. A restart of tracking through settle takes about 12,400
   clocks.

@@ -644,7 +644,7 @@ module gly_trk
       .store(osc_store),
       .start_rank(osc_rank),
       .stop(osc_stop),
-      .fresh_all(settle_reset),
+      .abort(abort_stop),
       .busy(osc_busy),
       .baseline_valid(baseline_valid),
       .first_count(first_count),

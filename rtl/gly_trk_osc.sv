@@ -17,7 +17,7 @@ module gly_trk_osc
     input  logic              store,
     input  logic [RANK_W-1:0] start_rank,
     input  logic              stop,
-    input  logic              fresh_all,
+    input  logic              abort,
     output logic              busy,
     output logic [ RANKS-1:0] baseline_valid,
     output logic [      15:0] first_count,
@@ -79,6 +79,10 @@ module gly_trk_osc
   localparam logic signed [INNOV_W-1:0] RATE_MAX = INNOV_W'((1 << (RATE_W - 1)) - 1);
   localparam logic signed [INNOV_W-1:0] RATE_MIN = -RATE_MAX;
 
+  // a rate of 2^-12 count per clock or more is taken as a drift direction
+  localparam logic signed [RATE_W-1:0] SURE_RATE = RATE_W'(1 << 8);
+  localparam logic signed [RATE_W-1:0] SURE_RATE_NEG = -SURE_RATE;
+
   // correction limit, one code range either way, keeps the sum inside the shadow word
   localparam logic signed [SCALED_W-1:0] CORR_MAX = SCALED_W'((1 << CODE_W) - 1);
   localparam logic signed [SCALED_W-1:0] CORR_MIN = -CORR_MAX;
@@ -108,15 +112,16 @@ module gly_trk_osc
   logic [RESERVE_W-1:0] reserved;
   logic issue;
   logic issue_last;
+  logic halt;
+  logic ended;
   logic measured;
 
   // measurement times
   logic [15:0] read_clocks;
   logic [RANKS-1:0][15:0] since;
-  logic [RANKS-1:0] fresh;
   logic [15:0] run_elapsed;
   logic [SPAN_W-1:0] run_span;
-  logic run_fresh;
+  logic run_hold;
 
   // per group estimate, last accepted count and rate
   logic [SLOTS-1:0][COUNT_W-1:0] last_count;
@@ -169,6 +174,7 @@ module gly_trk_osc
   logic signed [RATE_W-1:0] c4_rate;
   logic c4_keep;
   logic [GROUP_BITS-1:0][CODE_W-1:0] c4_codes;
+  logic c4_sure;
 
   logic c5_valid;
   logic [RANK_W-1:0] c5_rank;
@@ -177,6 +183,8 @@ module gly_trk_osc
   logic signed [PROD_W-1:0] c5_lead;
   logic c5_keep;
   logic [GROUP_BITS-1:0][CODE_W-1:0] c5_codes;
+  logic c5_sure;
+  logic c5_rising;
 
   logic c6_valid;
   logic [RANK_W-1:0] c6_rank;
@@ -185,6 +193,8 @@ module gly_trk_osc
   logic signed [15:0] c6_gain;
   logic c6_keep;
   logic [GROUP_BITS-1:0][CODE_W-1:0] c6_codes;
+  logic c6_sure;
+  logic c6_rising;
 
   logic c7_valid;
   logic [RANK_W-1:0] c7_rank;
@@ -192,6 +202,9 @@ module gly_trk_osc
   logic signed [SCALED_W-1:0] c7_product;
   logic c7_keep;
   logic [GROUP_BITS-1:0][CODE_W-1:0] c7_codes;
+  logic c7_sure;
+  logic c7_rising;
+  logic signed [SCALED_W-1:0] c7_bias;
   logic signed [SCALED_W-1:0] c7_scaled;
   logic signed [CODE_W:0] c7_corr;
   logic [GROUP_BITS-1:0][SHW_W-1:0] c7_value;
@@ -203,7 +216,10 @@ module gly_trk_osc
   logic [RESERVE_W-1:0] fifo_count;
   logic unused_bits;
 
-  // sequence
+  // A stop lets a measurement run to the end of its reads and then drops its
+  // count. Only an abort cuts it short.
+  assign halt = stop && abort;
+  assign ended = (state == OSC_DRAIN) && (gap == '0) && reads_idle;
   assign issue = (state == OSC_GROUPS) && !stop && (store_run || (reserved < RESERVE_W'(FIFO_DEPTH)));
   assign issue_last = group == 5'(GROUPS - 1);
 
@@ -233,13 +249,13 @@ module gly_trk_osc
 
         OSC_START: begin
           if (job_done) begin
-            state <= stop ? OSC_IDLE : OSC_WAIT;
+            state <= halt ? OSC_IDLE : OSC_WAIT;
             timer <= wait_clks;
           end
         end
 
         OSC_WAIT: begin
-          if (stop) begin
+          if (halt) begin
             state <= OSC_IDLE;
           end else if (timer == '0) begin
             state   <= OSC_READ;
@@ -251,15 +267,15 @@ module gly_trk_osc
 
         OSC_READ: begin
           if (job_done) begin
-            state <= stop ? OSC_IDLE : OSC_DRAIN;
+            state <= halt ? OSC_IDLE : OSC_DRAIN;
             gap   <= LAG;
           end
         end
 
         OSC_DRAIN: begin
-          if (stop) begin
+          if (halt || (ended && stop)) begin
             state <= OSC_IDLE;
-          end else if ((gap == '0) && reads_idle) begin
+          end else if (ended) begin
             state <= OSC_GROUPS;
             group <= '0;
             slot  <= SLOT_W'(rank) * SLOT_W'(GROUPS);
@@ -293,18 +309,19 @@ module gly_trk_osc
   assign job_tbl_start = (state == OSC_READ) ? read_idx : start_idx;
   assign job_tbl_count = (state == OSC_READ) ? read_cnt : start_cnt;
 
-  assign measured = (state == OSC_DRAIN) && !stop && (gap == '0) && reads_idle;
+  assign measured = ended && !stop;
 
   // The count stands for the middle of the wait, so its age at the end of the
   // measurement is half the wait plus the read range and the drain.
+  // A count that follows its predecessor by 65535 clocks or more cannot give a
+  // rate, so it keeps the rate and only restarts the count difference.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_clocks <= '0;
       since <= '0;
-      fresh <= '0;
       run_elapsed <= '0;
       run_span <= '0;
-      run_fresh <= 1'b0;
+      run_hold <= 1'b0;
     end else begin
       if ((state == OSC_WAIT) && (timer == '0)) begin
         read_clocks <= '0;
@@ -318,21 +335,15 @@ module gly_trk_osc
         end else if (since[r] != '1) begin
           since[r] <= since[r] + 16'd1;
         end
-
-        if (fresh_all || (measured && store_run && (rank == RANK_W'(r)))) begin
-          fresh[r] <= 1'b1;
-        end else if (measured && (rank == RANK_W'(r))) begin
-          fresh[r] <= 1'b0;
-        end
       end
 
       if (measured) begin
-        run_span  <= SPAN_W'(lead) + SPAN_W'(read_clocks) + SPAN_W'(wait_clks >> 1);
-        run_fresh <= store_run;
+        run_span <= SPAN_W'(lead) + SPAN_W'(read_clocks) + SPAN_W'(wait_clks >> 1);
+        run_hold <= 1'b0;
         for (int r = 0; r < RANKS; r++) begin
           if (rank == RANK_W'(r)) begin
             run_elapsed <= since[r];
-            run_fresh   <= fresh[r] || store_run;
+            run_hold    <= since[r] == '1;
           end
         end
       end
@@ -354,7 +365,7 @@ module gly_trk_osc
         end
       end
 
-      if ((state == OSC_DRAIN) && (gap == '0) && reads_idle && !stop && (rank == '0)) begin
+      if (measured && (rank == '0)) begin
         first_count <= counts[0];
       end
     end
@@ -446,7 +457,7 @@ module gly_trk_osc
       c2_count <= c1_count;
       c2_delta <= $signed({1'b0, c1_count}) - $signed({1'b0, ram_rdata[WORD_W-1-:COUNT_W]});
       c2_step  <= $signed({1'b0, c1_count}) - $signed({1'b0, last_count[c1_slot]});
-      c2_rate  <= run_fresh ? '0 : $signed(rate[c1_slot]);
+      c2_rate  <= store_run ? '0 : $signed(rate[c1_slot]);
       c2_codes <= ram_rdata[GROUP_BITS*CODE_W-1:0];
     end
   end
@@ -468,11 +479,11 @@ module gly_trk_osc
     end
   end
 
-  // rate update, skipped on the first count after a baseline or a settle start
+  // rate update, none on a baseline or after a long gap
   always_comb begin
     c3_innovation = (INNOV_W'(c3_step) <<< RATE_FRAC_W) - INNOV_W'(c3_advance);
     c3_sum = INNOV_W'(c3_rate) + (c3_innovation >>> rate_shift);
-    if (run_fresh) c3_rate_new = '0;
+    if (store_run || run_hold) c3_rate_new = c3_rate;
     else if (c3_sum > RATE_MAX) c3_rate_new = RATE_W'(RATE_MAX);
     else if (c3_sum < RATE_MIN) c3_rate_new = RATE_W'(RATE_MIN);
     else c3_rate_new = RATE_W'(c3_sum);
@@ -496,14 +507,17 @@ module gly_trk_osc
       c4_rate  <= c3_rate_new;
       c4_keep  <= c3_keep;
       c4_codes <= c3_codes;
+      c4_sure  <= (c3_rate_new >= SURE_RATE) || (c3_rate_new <= SURE_RATE_NEG);
     end
     if (c4_valid) begin
-      c5_rank  <= c4_rank;
-      c5_group <= c4_group;
-      c5_delta <= c4_delta;
-      c5_lead  <= PROD_W'(c4_rate) * $signed({1'b0, run_span});
-      c5_keep  <= c4_keep;
-      c5_codes <= c4_codes;
+      c5_rank   <= c4_rank;
+      c5_group  <= c4_group;
+      c5_delta  <= c4_delta;
+      c5_lead   <= PROD_W'(c4_rate) * $signed({1'b0, run_span});
+      c5_keep   <= c4_keep;
+      c5_codes  <= c4_codes;
+      c5_sure   <= c4_sure;
+      c5_rising <= c4_rate[RATE_W-1] == gain[15];
     end
     if (c5_valid) begin
       c6_rank <= c5_rank;
@@ -513,6 +527,8 @@ module gly_trk_osc
       c6_gain <= $signed(gain);
       c6_keep <= c5_keep;
       c6_codes <= c5_codes;
+      c6_sure <= c5_sure;
+      c6_rising <= c5_rising;
     end
     if (c6_valid) begin
       c7_rank    <= c6_rank;
@@ -520,13 +536,17 @@ module gly_trk_osc
       c7_product <= SCALED_W'(c6_number) * SCALED_W'(c6_gain);
       c7_keep    <= c6_keep;
       c7_codes   <= c6_codes;
+      c7_sure    <= c6_sure;
+      c7_rising  <= c6_rising;
     end
   end
 
-  // scaled correction, rounded to nearest
+  // scaled correction, rounded toward the drift once its rate is sure, else to nearest
   always_comb begin
-    c7_scaled = (c7_product + SCALED_W'(1 << (GAIN_SHIFT + CORR_FRAC_W - 1))) >>>
-        (GAIN_SHIFT + CORR_FRAC_W);
+    if (!c7_sure) c7_bias = SCALED_W'(1 << (GAIN_SHIFT + CORR_FRAC_W - 1));
+    else if (c7_rising) c7_bias = SCALED_W'((1 << (GAIN_SHIFT + CORR_FRAC_W)) - 1);
+    else c7_bias = '0;
+    c7_scaled = (c7_product + c7_bias) >>> (GAIN_SHIFT + CORR_FRAC_W);
     if (c7_scaled > CORR_MAX) c7_corr = CORR_MAX[CODE_W:0];
     else if (c7_scaled < CORR_MIN) c7_corr = CORR_MIN[CODE_W:0];
     else c7_corr = c7_scaled[CODE_W:0];

@@ -171,7 +171,6 @@ module gly_trk_tb
   bit baseline_known[RANKS];
   int osc_last[RANKS][GROUPS];
   longint osc_rate_ref[RANKS][GROUPS];
-  bit osc_fresh[RANKS];
   longint osc_end[RANKS];
   int expected_rejects;
   longint last_rd_write[RANKS][GROUPS];
@@ -440,7 +439,7 @@ module gly_trk_tb
     int read_start;
     int span_low;
     int span_high;
-    bit fresh;
+    bit hold;
     for (int g = 0; g < GROUPS; g++) read_counts[rank][g] = job_counts[g];
     dt = int'(cycle - osc_end[rank]);
     if (dt > 65535) dt = 65535;
@@ -453,7 +452,6 @@ module gly_trk_tb
       end
       for (int l = 0; l < LANES; l++) baseline_code[rank][l] = active_wr[rank][l];
       baseline_known[rank] = 1'b1;
-      osc_fresh[rank] = 1'b1;
       return;
     end
     if (!baseline_known[rank]) return;
@@ -466,8 +464,7 @@ module gly_trk_tb
     end
     span_low = int'(cfg.trk_lead) + int'(cfg.trk_osc_wait) / 2 + int'(cycle) - read_start - 2;
     span_high = span_low + 14;
-    fresh = osc_fresh[rank];
-    osc_fresh[rank] = 1'b0;
+    hold = dt >= 65535;
     for (int g = 0; g < GROUPS; g++) begin
       group_write_t expected;
       longint rates[2];
@@ -486,7 +483,7 @@ module gly_trk_tb
           osc_last[rank][g],
           dt - 6,
           int'(cfg.trk_ki_shift),
-          fresh
+          hold
       );
       rates[1] = osc_rate(
           osc_rate_ref[rank][g],
@@ -494,12 +491,12 @@ module gly_trk_tb
           osc_last[rank][g],
           dt + 6,
           int'(cfg.trk_ki_shift),
-          fresh
+          hold
       );
-      rate_low = ((rates[0] < rates[1]) ? rates[0] : rates[1]) - (fresh ? 0 : 2);
-      rate_high = ((rates[0] < rates[1]) ? rates[1] : rates[0]) + (fresh ? 0 : 2);
+      rate_low = ((rates[0] < rates[1]) ? rates[0] : rates[1]) - (hold ? 0 : 2);
+      rate_high = ((rates[0] < rates[1]) ? rates[1] : rates[0]) + (hold ? 0 : 2);
       osc_rate_ref[rank][g] = osc_rate(osc_rate_ref[rank][g], job_counts[g], osc_last[rank][g], dt,
-                                       int'(cfg.trk_ki_shift), fresh);
+                                       int'(cfg.trk_ki_shift), hold);
       osc_last[rank][g] = job_counts[g];
       expected.rank = rank;
       expected.group = g;
@@ -996,7 +993,6 @@ module gly_trk_tb
     oldest_target = 0;
     for (int r = 0; r < RANKS; r++) begin
       baseline_known[r] = 1'b0;
-      osc_fresh[r] = 1'b0;
       osc_end[r] = 0;
       for (int g = 0; g < GROUPS; g++) last_rd_write[r][g] = 0;
       for (int g = 0; g < GROUPS; g++) osc_base[r][g] = rng.range(1500, 2500);
@@ -1098,7 +1094,6 @@ module gly_trk_tb
     ref_quiet = 0;
     ref_travelled = 1'b0;
     for (int r = 0; r < RANKS; r++) begin
-      osc_fresh[r] = 1'b1;
       for (int l = 0; l < LANES; l++) begin
         ref_up[r][l]   = 1'b0;
         ref_down[r][l] = 1'b0;

@@ -117,20 +117,25 @@ package gly_trk_tb_pkg;
 
   // write loop rate of one group, 2^-20 count per clock
   function automatic longint osc_rate(longint rate, int count, int last, int dt, int shift,
-                                      bit fresh);
+                                      bit hold);
     longint innovation;
-    if (fresh) return 0;
+    if (hold) return rate;
     innovation = longint'(count - last) * (64'sd1 << 20) - rate * longint'(dt);
     return limit(rate + floor_shift(innovation, shift), RATE_LIMIT);
   endfunction
 
-  // write correction in fine steps, extrapolated over span clocks and rounded to nearest
+  // write correction in fine steps, extrapolated over span clocks, rounded toward
+  // the drift once the rate is sure and to nearest before
   function automatic int osc_correction(int count, int baseline, longint rate, int span, int gain,
                                         int code_w);
     longint number;
     longint corr;
+    longint bias;
     number = longint'(count - baseline) * 16 + floor_shift(rate * longint'(span), 16);
-    corr   = floor_shift(number * longint'(gain) + 2048, 12);
+    if (rate > -256 && rate < 256) bias = 2048;
+    else if ((rate > 0) == (gain >= 0)) bias = 4095;
+    else bias = 0;
+    corr = floor_shift(number * longint'(gain) + bias, 12);
     return int'(limit(corr, (64'sd1 << code_w) - 1));
   endfunction
 

@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import random
+
+# tracking ramp and settings of the tracking tests
+RAMP = 1.0 / 4000.0
+GRID = 8000
+GRANT_DELAY = 64
+PERIOD = 2000
+WAIT = 200
+KI_SHIFT = 14
+LEAD = 8000
+GAIN = 64
+COUNTS_PER_STEP = 4
+BASE = 2000
+SURE_RATE = 1 << 8
+RATE_LIMIT = (1 << 19) - 1
+DT_LIMIT = 65535
+
+# clocks from the oscillator start to the count and to the end of the measurement
+RUN_MIDDLE = 66
+MEASURE_END = 2 + 2 + WAIT + 40
+AGE = WAIT // 2 + 42
+
+
+class Loop:
+    """One group of the write loop, in the integer arithmetic of the specification."""
+
+    def __init__(self, baseline, last_end, noise, rng):
+        self.c0 = baseline
+        self.y = baseline
+        self.v = 0
+        self.last_end = last_end
+        self.noise = noise
+        self.rng = rng
+
+    def measure(self, start, drift):
+        count = BASE + math.floor(COUNTS_PER_STEP * drift(start + RUN_MIDDLE) + 0.5)
+        if self.noise:
+            count += self.rng.randint(-self.noise, self.noise)
+        end = start + MEASURE_END
+        dt = min(DT_LIMIT, end - self.last_end)
+        if dt < DT_LIMIT:
+            innovation = (count - self.y) * (1 << 20) - self.v * dt
+            self.v = max(-RATE_LIMIT, min(RATE_LIMIT, self.v + (innovation >> KI_SHIFT)))
+        self.y = count
+        self.last_end = end
+        number = (count - self.c0) * 16 + ((self.v * (LEAD + AGE)) >> 16)
+        if abs(self.v) < SURE_RATE:
+            bias = 1 << 11
+        elif (self.v > 0) == (GAIN >= 0):
+            bias = (1 << 12) - 1
+        else:
+            bias = 0
+        return (number * GAIN + bias) >> 12, end, count
+
+
+def track(loop, drift, reference, first_start, code, clocks, grid_phase, rng, ramp_start, sign):
+    events = [(t, 0) for t in range(first_start, clocks, PERIOD)]
+    events += [(t + rng.randint(0, GRANT_DELAY), 1) for t in range(grid_phase, clocks, GRID)]
+    events.sort()
+    target = code
+    worst = 0.0
+    sample = first_start
+    first = None
+    source = None
+    for when, kind in events:
+        while sample < when:
+            worst = max(worst, abs(code - reference(sample)))
+            sample += 50
+        if kind == 0:
+            target, end, count = loop.measure(when, drift)
+            source = (end, count, loop.v)
+            continue
+        move = max(-2, min(2, target - code))
+        code += move
+        if first is None and when > ramp_start and abs(move) == 2:
+            end, count, rate = source
+            age = when - end + AGE
+            phase = ((count - loop.c0) + rate * age / (1 << 20)) / COUNTS_PER_STEP
+            first = ((code - reference(when)) * sign, (phase - reference(when)) * sign)
+    return worst, first
+
+
+def ramp_in_tracking(noise, seed, ramp_start, offset, sign):
+    rng = random.Random(seed)
+
+    def drift(t):
+        return sign * RAMP * max(0, t - ramp_start) + offset
+
+    loop = Loop(BASE, -DT_LIMIT, noise, rng)
+    return track(loop, drift, drift, 0, 0, 100000, GRID, rng, ramp_start, sign)
+
+
+def ramp_through_settle(noise, seed, grid_phase, offset, sign):
+    rng = random.Random(seed)
+
+    def drift(t):
+        return sign * RAMP * (t + 100000) + offset
+
+    def reference(t):
+        return drift(t) - drift(-100000)
+
+    loop = Loop(BASE + math.floor(COUNTS_PER_STEP * drift(-100000) + 0.5), -100000, noise, rng)
+    code, end, _ = loop.measure(0, drift)
+    code, end, _ = loop.measure(end + 600, drift)
+    start = end + 300
+    return track(loop, drift, reference, start, code, start + 100000, start + grid_phase, rng, start,
+                 sign)
+
+
+def sweep(case, noise):
+    worst = 0.0
+    lead = None
+    lag = [None, None]
+    for phase in range(0, GRID, 125):
+        for eighth in range(8):
+            for sign in (1, -1):
+                if case == "tracking":
+                    error, first = ramp_in_tracking(noise, phase, 20000 + phase, eighth / 8.0, sign)
+                else:
+                    error, first = ramp_through_settle(noise, phase, phase, eighth / 8.0, sign)
+                worst = max(worst, error)
+                if first is None:
+                    continue
+                lead = first[0] if lead is None else min(lead, first[0])
+                lag[0] = first[1] if lag[0] is None else min(lag[0], first[1])
+                lag[1] = first[1] if lag[1] is None else max(lag[1], first[1])
+    return worst, lead, lag
+
+
+def main():
+    parser = argparse.ArgumentParser(description="write loop under the tracking ramp")
+    parser.add_argument("--noise", type=int, default=0, help="oscillator count noise, +-counts")
+    args = parser.parse_args()
+    for case in ("tracking", "settle"):
+        worst, lead, lag = sweep(case, args.noise)
+        print(f"ramp {case}: worst write error {worst:.2f} steps, offset after the first full "
+              f"window {lead:.2f}, phase error there {lag[0]:.2f} to {lag[1]:.2f}")
+
+
+if __name__ == "__main__":
+    main()
