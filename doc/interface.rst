@@ -869,9 +869,21 @@ Stopping and restart
 ''''''''''''''''''''
 
 When ``CTRL.TRK_EN`` is cleared no pass or job starts any more. A job in
-progress runs to its end and its reads are compared. Pass and measurement
-results that have not yet been presented as shadow writes are dropped, and
-shadow codes already written stay pending until the next window of any type.
+progress runs to its end and its reads are compared. An oscillator
+measurement whose start range has been requested is one job: it waits
+``TRK_OSC.WAIT`` clocks and runs its read range as usual, and its count is
+then dropped, so it changes neither the loop's state nor
+``TRK_STATUS.OSC_COUNT``. Pass and measurement results that have not yet been
+presented as shadow writes are dropped, and shadow codes already written stay
+pending until the next window of any type.
+
+A tracking request that has not been acknowledged is withdrawn. A tracking
+window that the controller has acknowledged runs on by the rules of "Update
+window" until every pending group has been applied once or ``WIN_LEN`` groups
+have been applied, and ``phyupd_req`` then falls. After that window no code
+changes and no window is requested until tracking restarts or firmware
+requests one. ``STATUS.TRACKING`` falls once the jobs and the window have ended
+and every read has been compared.
 
 Tracking resumes only through settle, because the codes drift while the loops
 are stopped. Once tracking has run since the last ``CTRL.START`` or reset, a

@@ -178,11 +178,6 @@ Weaknesses
   Settle needs a training window per round, its 16 rounds end without a quiet
   run, and read codes are about 30 steps behind when tracking resumes. The
   restart tests let the controller grant at once until the hand-off.
-* Clearing ``CTRL.TRK_EN`` during the oscillator wait of a measurement ends
-  the stop about six clocks later without the measurement's count reads. The
-  specification does not say whether that measurement is a job in progress.
-  Clearing it inside a tracking window ends the window about two clocks later
-  with the acknowledge still high.
 * After a restart of tracking the worst read error is 2.91 steps
   (``track_restart_drain``) and 2.93 steps (``abort_track``) against the
   limit of 3.

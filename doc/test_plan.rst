@@ -443,6 +443,17 @@ Leveling, gate, targets and tracking
        ``PROG_DONE``). After the first tracking window every read code within
        one step of the centre ``LEAD`` clocks ahead, then the tracking target
        for 60,000 clocks.
+   * - ``track_stop_osc``
+     - Tracking under the ramp. ``CTRL.TRK_EN`` is cleared in the oscillator
+       wait of a rank 0 measurement while grants are held back, then,
+       after a restart, a few clocks into a tracking window.
+     - The stopped measurement issues its count reads after ``WAIT`` and
+       ``STATUS.TRACKING`` stays set until they are issued,
+       ``TRK_STATUS.OSC_COUNT`` keeps its value, and neither a code nor
+       ``phyupd_req`` moves afterwards. The stopped window applies every
+       group whose write code trails the channel's centre ``LEAD`` clocks
+       ahead by 1.5 steps or more, by at most two steps per code, and no
+       code moves or window is requested after it.
    * - ``track_osc_bound``
      - ``OSC_BOUND`` of 1,024 counts and no drift. One oscillator count of
        rank 0 is replaced by its true value plus 4,096, then a write ramp of

@@ -785,6 +785,7 @@
     ran = 1;
     case (test_name)
       "track_stop": t_track_stop();
+      "track_stop_osc": t_track_stop_osc();
       "track_reset": t_track_reset();
       "track_apb": t_track_apb();
       "track_osc_bound": t_track_osc_bound();

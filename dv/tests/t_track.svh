@@ -1370,3 +1370,214 @@
     ver_note = $sformatf("%0d results and eye-map reads while tracking, %0d changed, slowest %0d clocks, %0d writes refused, TRK_STATUS 0x%08h",
                          reads, changed, slowest, refused, word);
   endtask
+
+  // Clearing TRK_EN in an oscillator wait lets the measurement read its count,
+  // which is then dropped. Clearing it inside a tracking window lets the window
+  // apply every pending group.
+  task automatic t_track_stop_osc();
+    localparam int QUIET = 4000;
+    longint clocks;
+    longint stop_clocks;
+    longint restart_clocks;
+    bit settle_seen;
+    bit [31:0] word;
+    bit [31:0] ctrl_word;
+    bit [15:0] count_before;
+    longint unsigned run_at;
+    longint unsigned stop_at;
+    longint unsigned lsb_at;
+    longint unsigned msb_at;
+    longint unsigned last_tracking;
+    longint unsigned opened;
+    longint unsigned wait_stop;
+    longint unsigned wait_end;
+    int frozen_rd[RANKS][LANES];
+    int frozen_wr[RANKS][LANES];
+    int opening_rd[RANKS][LANES];
+    int opening_wr[RANKS][LANES];
+    bit expect_move[RANKS][GROUPS];
+    int moved;
+    int expected;
+    int applied;
+    int missed;
+    int too_far;
+    int cycles;
+    int requests;
+    real lead;
+
+    track_channel(40, 1);
+    ver_backpressure();
+    track_setup();
+    track_start_watch();
+    track_train("track_stop_osc", clocks);
+    track_controller(TRACK_GRANT_PERIOD);
+    track_ramp(TRACK_RATE, TRACK_RATE);
+    wait_clocks(3 * TRACK_OSC_PERIOD);
+
+    // stop in rank 0's oscillator wait, with grants held back
+    ver_read(REG_CTRL, ctrl_word);
+    ctrl.withhold_grant = 1;
+    while (phyupd_ack) @(posedge clk);
+    do @(posedge clk);
+    while (!(cmd_valid && cmd_ready && cmd_type == CMD_MRW && int'(cmd_mr_addr) == MR_OSC_RUN &&
+             cmd_rank == 0));
+    run_at = cycle;
+    ver_read(REG_TRK_STATUS, word);
+    count_before = word[31:16];
+    ver_write(REG_CTRL, ctrl_word & ~32'h0000_0008);
+    stop_at = cycle;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        frozen_rd[r][l] = port_rd(r, l);
+        frozen_wr[r][l] = port_wr(r, l);
+      end
+    end
+    if (stop_at >= run_at + longint'(TRACK_OSC_WAIT))
+      tb_error($sformatf("track_stop_osc: TRK_EN cleared %0d clocks after the oscillator start, not in its wait",
+                         stop_at - run_at));
+
+    lsb_at = 0;
+    msb_at = 0;
+    last_tracking = cycle;
+    fork
+      begin
+        while (msb_at == 0 && cycle < stop_at + longint'(TRACK_STOP_BOUND)) begin
+          @(posedge clk);
+          if (cmd_valid && cmd_ready && cmd_type == CMD_MRR && cmd_rank == 0) begin
+            if (int'(cmd_mr_addr) == MR_OSC_LSB) lsb_at = cycle;
+            if (int'(cmd_mr_addr) == MR_OSC_MSB) msb_at = cycle;
+          end
+        end
+      end
+      begin
+        do begin
+          ver_read(REG_STATUS, word);
+          if (word[1]) last_tracking = cycle;
+        end while (word[1] && cycle < stop_at + longint'(TRACK_STOP_BOUND));
+      end
+    join
+    if (lsb_at == 0 || msb_at == 0) begin
+      tb_error($sformatf("track_stop_osc: the count reads of the stopped measurement were not issued (low byte %0s, high byte %0s)",
+                         (lsb_at == 0) ? "missing" : "read", (msb_at == 0) ? "missing" : "read"));
+    end else begin
+      if (lsb_at < run_at + longint'(TRACK_OSC_WAIT))
+        tb_error($sformatf("track_stop_osc: count read %0d clocks after the oscillator start, WAIT %0d",
+                           lsb_at - run_at, TRACK_OSC_WAIT));
+      if (last_tracking < msb_at)
+        tb_error($sformatf("track_stop_osc: STATUS.TRACKING fell before clock %0d, before the count read of clock %0d",
+                           last_tracking, msb_at));
+    end
+    wait_stop = stop_at - run_at;
+    wait_end = last_tracking - run_at;
+    if (word[1]) tb_error("track_stop_osc: STATUS.TRACKING still set after the first stop");
+    ver_read(REG_TRK_STATUS, word);
+    if (word[31:16] != count_before)
+      tb_error($sformatf("track_stop_osc: TRK_STATUS.OSC_COUNT %0d after the stop, %0d before, the stopped count was used",
+                         word[31:16], count_before));
+
+    // no window and no code change once stopped
+    ctrl.withhold_grant = 0;
+    ctrl.grant_period = 0;
+    ctrl.grant_lead = 0;
+    requests = 0;
+    for (int i = 0; i < QUIET; i++) begin
+      @(posedge clk);
+      if (phyupd_req) requests++;
+    end
+    moved = 0;
+    for (int r = 0; r < RANKS; r++)
+      for (int l = 0; l < LANES; l++)
+        if (port_rd(r, l) != frozen_rd[r][l] || port_wr(r, l) != frozen_wr[r][l]) moved++;
+    if (moved > 0 || requests > 0)
+      tb_error($sformatf("track_stop_osc: after the stop in the oscillator wait %0d lanes moved and phyupd_req was high %0d clocks",
+                         moved, requests));
+
+    // stop inside a tracking window
+    track_restart("track_stop_osc", settle_seen, restart_clocks);
+    track_controller(TRACK_GRANT_PERIOD);
+    wait_clocks(2 * TRACK_GRANT_PERIOD);
+    ver_read(REG_CTRL, ctrl_word);
+    wait (!(phyupd_req && phyupd_ack));
+    wait (phyupd_req && phyupd_ack && phyupd_type == 2'd1);
+    opened = cycle;
+    lead = chan.wr_drift(cycle + TRACK_LEAD) - chan.wr_drift(cycle);
+    expected = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int g = 0; g < GROUPS; g++) expect_move[r][g] = 0;
+      for (int l = 0; l < LANES; l++) begin
+        opening_rd[r][l] = port_rd(r, l);
+        opening_wr[r][l] = port_wr(r, l);
+        // A write code this far behind the centre a lead ahead has a target of its own.
+        if (real'(port_wr(r, l)) < track_write_expected(r, l) + lead - 1.5)
+          expect_move[r][l/GROUP_BITS] = 1;
+      end
+    end
+    ver_write(REG_CTRL, ctrl_word & ~32'h0000_0008);
+    stop_at = cycle;
+    if (!(phyupd_req && phyupd_ack))
+      tb_error($sformatf("track_stop_osc: the window had closed when TRK_EN was cleared %0d clocks after it opened",
+                         stop_at - opened));
+    cycles = 0;
+    while (phyupd_req) begin
+      if (phyupd_ack) cycles++;
+      @(posedge clk);
+    end
+    applied = 0;
+    missed = 0;
+    too_far = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        bit changed;
+        changed = 0;
+        for (int b = 0; b < GROUP_BITS; b++) begin
+          int lane;
+          lane = g * GROUP_BITS + b;
+          if (port_rd(r, lane) != opening_rd[r][lane] || port_wr(r, lane) != opening_wr[r][lane])
+            changed = 1;
+          if (abs_int(port_rd(r, lane) - opening_rd[r][lane]) > 2 ||
+              abs_int(port_wr(r, lane) - opening_wr[r][lane]) > 2)
+            too_far++;
+        end
+        if (changed) applied++;
+        if (expect_move[r][g]) begin
+          expected++;
+          if (!changed) begin
+            missed++;
+            if (missed <= 8)
+              tb_error($sformatf("track_stop_osc: rank %0d group %0d trailed its target and was not applied by the window stopped at clock %0d",
+                                 r, g, stop_at));
+          end
+        end
+      end
+    end
+    if (expected == 0) tb_error("track_stop_osc: no group trailed its target at the window");
+    if (too_far > 0) tb_error($sformatf("track_stop_osc: %0d codes moved more than two steps in the stopped window", too_far));
+
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        frozen_rd[r][l] = port_rd(r, l);
+        frozen_wr[r][l] = port_wr(r, l);
+      end
+    end
+    ctrl.grant_period = 0;
+    ctrl.grant_lead = 0;
+    requests = 0;
+    last_tracking = cycle;
+    for (int i = 0; i < QUIET; i++) begin
+      @(posedge clk);
+      if (phyupd_req && !phyupd_ack) requests++;
+    end
+    ver_read(REG_STATUS, word);
+    if (word[1]) tb_error("track_stop_osc: STATUS.TRACKING still set after the stop in the window");
+    moved = 0;
+    for (int r = 0; r < RANKS; r++)
+      for (int l = 0; l < LANES; l++)
+        if (port_rd(r, l) != frozen_rd[r][l] || port_wr(r, l) != frozen_wr[r][l]) moved++;
+    if (moved > 0 || requests > 0)
+      tb_error($sformatf("track_stop_osc: after the window %0d lanes moved and phyupd_req was high %0d clocks",
+                         moved, requests));
+    ver_note = $sformatf("stop %0d clocks into rank 0's oscillator wait, count reads at +%0d and +%0d, tracking until +%0d; stop %0d clocks into a window of %0d application cycles, %0d of %0d trailing groups applied (%0d groups in all), restart %0d clocks",
+                         wait_stop, lsb_at - run_at, msb_at - run_at, wait_end,
+                         stop_at - opened, cycles, expected - missed, expected, applied,
+                         restart_clocks);
+  endtask
