@@ -182,6 +182,12 @@ that comes 64 clocks late adds 0.02. A ramp that starts at any other moment
 finds a code that a window has already moved toward a target with some rate
 in it, which leaves a smaller offset.
 
+Settle writes its targets without the lead, because its windows are not
+step-limited and a lead applied in full would put a code two steps ahead of
+its centre with the rounding on top. With a known rate, as after a stop under
+the ramp, the code is handed over on its centre and the first tracking window
+moves it by two steps, which leaves it between 0 and 2 steps ahead.
+
 A ramp that runs through settle is the one case with a larger offset. The
 two settle counts are only a training window apart, too close to give a rate,
 so tracking starts with a rate near zero. The first tracking window can then

@@ -810,7 +810,8 @@ check      ``|C - C0| <= TRK_PRED.OSC_BOUND``, or ``OSC_BOUND`` is 0
            ``V + floor((C * 2^20 - Y * 2^20 - V * dt) / 2^KI_SHIFT)``,
            limited to ``+-(2^19 - 1)``
 ``Y'``     ``C``
-``N``      ``(C - C0) * 2^4 + floor(V' * (LEAD + age) / 2^16)``
+``N``      ``(C - C0) * 2^4 + floor(V' * (LEAD + age) / 2^16)`` in
+           tracking, ``(C - C0) * 2^4 + floor(V' * age / 2^16)`` in settle
 ``B``      ``2^12 - 1`` when ``|V'| >= 2^8`` and ``V'`` and ``G`` have the
            same sign (``G`` of 0 counts as positive), 0 when
            ``|V'| >= 2^8`` and their signs differ, ``2^11`` when
@@ -837,6 +838,10 @@ only sets ``Y``. This is usually the case at the first settle of a program,
 when a rank was measured last at its baseline and later ranks trained since,
 and after a long stop. Settle and the start of tracking do not clear ``V``, so
 tracking starts with the rate that settle or an earlier run of tracking left.
+Settle targets take no lead, because a training window applies them in full.
+A code that settle leaves on its centre is then moved by the full two steps at
+the first tracking window, which leaves it between 0 and 2 steps ahead of the
+centre when the rate is known.
 
 ``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop too, and suits it when it
 is about ``log2`` of a rank's measurement period plus 3. ``G`` converts a

@@ -114,6 +114,7 @@ module gly_trk
   logic osc_stop;
   logic osc_busy;
   logic osc_reject;
+  logic [15:0] osc_lead;
   logic [RANKS-1:0] baseline_valid;
   logic [15:0] first_count;
 
@@ -343,6 +344,9 @@ module gly_trk
 
   assign pi_stop  = state == ST_STOP;
   assign osc_stop = state == ST_STOP;
+
+  // Settle windows are not step-limited, so a settle write target takes no lead.
+  assign osc_lead = (mode == MODE_SETTLE) ? '0 : cfg.trk_lead;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -655,7 +659,7 @@ module gly_trk
       .read_cnt(cfg.trk_osc_read_cnt),
       .wait_clks(cfg.trk_osc_wait),
       .gain(cfg.trk_wr_gain),
-      .lead(cfg.trk_lead),
+      .lead(osc_lead),
       .bound(cfg.trk_osc_bound),
       .rate_shift(cfg.trk_ki_shift),
       .job_req(osc_job_req),

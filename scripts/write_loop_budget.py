@@ -35,7 +35,7 @@ class Loop:
         self.noise = noise
         self.rng = rng
 
-    def measure(self, start, drift):
+    def measure(self, start, drift, lead=LEAD):
         count = BASE + math.floor(COUNTS_PER_STEP * drift(start + RUN_MIDDLE) + 0.5)
         if self.noise:
             count += self.rng.randint(-self.noise, self.noise)
@@ -46,7 +46,7 @@ class Loop:
             self.v = max(-RATE_LIMIT, min(RATE_LIMIT, self.v + (innovation >> KI_SHIFT)))
         self.y = count
         self.last_end = end
-        number = (count - self.c0) * 16 + ((self.v * (LEAD + AGE)) >> 16)
+        number = (count - self.c0) * 16 + ((self.v * (lead + AGE)) >> 16)
         if abs(self.v) < SURE_RATE:
             bias = 1 << 11
         elif (self.v > 0) == (GAIN >= 0):
@@ -103,8 +103,8 @@ def ramp_through_settle(noise, seed, grid_phase, offset, sign):
         return drift(t) - drift(-100000)
 
     loop = Loop(BASE + math.floor(COUNTS_PER_STEP * drift(-100000) + 0.5), -100000, noise, rng)
-    code, end, _ = loop.measure(0, drift)
-    code, end, _ = loop.measure(end + 600, drift)
+    code, end, _ = loop.measure(0, drift, 0)
+    code, end, _ = loop.measure(end + 600, drift, 0)
     start = end + 300
     return track(loop, drift, reference, start, code, start + 100000, start + grid_phase, rng, start,
                  sign)

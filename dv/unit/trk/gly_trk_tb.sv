@@ -462,7 +462,9 @@ module gly_trk_tb
         break;
       end
     end
-    span_low = int'(cfg.trk_lead) + int'(cfg.trk_osc_wait) / 2 + int'(cycle) - read_start - 2;
+    // settle targets take no lead
+    span_low = (settle_mode ? 0 : int'(cfg.trk_lead)) + int'(cfg.trk_osc_wait) / 2 + int'(cycle) -
+        read_start - 2;
     span_high = span_low + 14;
     hold = dt >= 65535;
     for (int g = 0; g < GROUPS; g++) begin
