@@ -29,6 +29,14 @@ Failing tests
   steps behind the centre ``TRK_PRED.LEAD`` clocks ahead after the first
   window (160 lanes), for the reason given for ``track_settle``. The tracking
   error then stays within 2.93 steps.
+* ``track_stop_osc`` fails: clearing ``CTRL.TRK_EN`` a few clocks into a
+  tracking window ends the window about two clocks later with the acknowledge
+  still high, so groups that trail their targets are not applied, where the
+  specification lets the window run to its end. The oscillator part of the
+  test passes. A change of gly_upd that let an acknowledged tracking window
+  run on made the test pass, but the update unit testbench then missed a
+  window done in its four-rank build, so it is not part of the design. The
+  test was run on that change only.
 * ``settle_no_drift`` fails: without a shift of the channel, settle moves six
   read codes by two steps (for example from 173 to 171), each of which
   started within one step of the channel's centre. Every code ends within one

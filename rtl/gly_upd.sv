@@ -318,10 +318,7 @@ module gly_upd
     else want_type = UPD_FIRMWARE;
   end
 
-  // A tracking window that has been granted runs to its end by the window
-  // rules, also when tracking stops meanwhile.
-  assign granted_cycle = req_q && phyupd_ack &&
-      (want || ((state_q == ST_APPLY) && (type_q == UPD_TRACKING)));
+  assign granted_cycle = req_q && phyupd_ack && want;
 
   gly_upd_pick #(
       .SLOTS  (SLOTS),
@@ -391,7 +388,7 @@ module gly_upd
             state_q <= ST_SETTLE;
             req_q <= 1'b0;
             ack_drop_q <= 1'b1;
-          end else if ((!want && (type_q != UPD_TRACKING)) || window_end) begin
+          end else if (!want || window_end) begin
             state_q <= ST_SETTLE;
             req_q   <= 1'b0;
           end
