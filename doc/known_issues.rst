@@ -27,6 +27,14 @@ Failing tests
   steps behind the centre ``TRK_PRED.LEAD`` clocks ahead after the first
   window (160 lanes), for the reason given for ``track_settle``. The tracking
   error then stays within 2.93 steps.
+* ``track_stop_osc`` fails: clearing ``CTRL.TRK_EN`` a few clocks into a
+  tracking window ends the window about two clocks later with the acknowledge
+  still high, so groups that trail their targets are not applied, where the
+  specification lets the window run to its end. The oscillator part of the
+  test passes. A change of gly_upd that let an acknowledged tracking window
+  run on made the test pass, but the update unit testbench then missed a
+  window done in its four-rank build, so it is not part of the design. The
+  test was run on that change only.
 * ``settle_no_drift`` fails: without a shift of the channel, settle moves six
   read codes by two steps (for example from 173 to 171), each of which
   started within one step of the channel's centre. Every code ends within one
@@ -146,6 +154,14 @@ Weaknesses
 * A code-window write can wait for one latency-step burst of the sequencer
   (one item per group) at the shadow port, which the refusal of the window
   while a step runs rules out in use.
+* Under a ramp that runs through settle, the write loop starts tracking with
+  a rate near zero, because the two settle counts of a rank are only a
+  training window apart. The first tracking window can then apply a write
+  target without lead. The loop arithmetic run by
+  ``scripts/write_loop_budget.py`` leaves a code up to 0.82 steps behind after
+  the first window that moves it by two, with a phase error there of up to
+  0.45 steps, or 0.70 steps (over half a step) with oscillator noise of one
+  count. The worst write error in that run is 2.82 steps.
 * ``track_settle_write`` passes at exactly 3.00 steps, the limit, so its
   margin is nil. A restart of tracking through settle takes about 12,400
   clocks.
@@ -193,7 +209,6 @@ Weaknesses
   withdraw it.
 * The window type is taken when the request rises, so codes written while a
   firmware request is open are applied in a window of ``phyupd_type`` 2.
-* ``RESULT`` status 3 (clamped) is specified but no step writes it.
 * The controller model programs no row active time (tRAS) and no read to
   precharge time, so neither is enforced by ``cmd_ready`` nor checked by the
   DRAM model. Refresh is not seen by the DRAM model either.
@@ -209,11 +224,6 @@ Weaknesses
   Settle needs a training window per round, its 16 rounds end without a quiet
   run, and read codes are about 30 steps behind when tracking resumes. The
   restart tests let the controller grant at once until the hand-off.
-* Clearing ``CTRL.TRK_EN`` during the oscillator wait of a measurement ends
-  the stop about six clocks later without the measurement's count reads. The
-  specification does not say whether that measurement is a job in progress.
-  Clearing it inside a tracking window ends the window about two clocks later
-  with the acknowledge still high.
 * After a restart of tracking the worst read error is 2.91 steps
   (``track_restart_drain``) and 2.93 steps (``abort_track``) against the
   limit of 3.
