@@ -107,10 +107,11 @@ Weaknesses
   ``FINE_W`` 6 or 0.44 UI at ``FINE_W`` 5 with three steps of jitter).
 * Until the read-eye step ends, an eye-map read can return the first word of a
   point that is rewritten later, as the specification states.
-* The gate tests set ``LVL_CFG.STABLE`` to 3 against DQS jitter of three
-  steps, one below the minimum that the specification states for the gate.
-* The budget test's clock count did not change with the gate-read spacing,
-  while ``gate_phase`` grew by about 6 %. The reason has not been found.
+* At a step boundary ``STATUS`` can name the next program entry in
+  ``PROG_IDX`` while ``STEP`` still gives the type of the entry before it
+  (``budget`` read 0x00240401, entry 4 with step 4 where entry 4 is a read
+  eye). The specification does not say whether the fields of ``STATUS``
+  change together, and the order checker accepts the type of either entry.
 * Six line points and five branch points of the design are reached by no
   test, spread over gly_cmd, gly_eye, gly_lvl, gly_seq_settle, gly_trk and
   gly_upd, and listed by ``make coverage`` in build/coverage. One is the
@@ -179,14 +180,14 @@ Weaknesses
 * After a restart of tracking the worst read error is 2.91 steps
   (``track_restart_drain``) and 2.93 steps (``abort_track``) against the
   limit of 3.
-* The order checker (gly_chk_order) has been shown to fire only on a copy with
-  its conditions inverted, not on a design fault. It takes the running step,
-  ``BUSY``, ``TRACKING`` and the step-end pulse from the sequencer's status
-  interface rather than from the ports, follows the read eye through its
-  nominal point only, and checks no leveling or gate position.
-* Each abort test of the six steps aborts once, at a point drawn from its
-  seed, mostly on rank 1. ``abort_settle`` aborts settle only while a settle
-  request waits for its grant.
+* The order checker (gly_chk_order) follows the program only. It does not
+  follow settle or tracking traffic. At a Vref point other than the nominal
+  one it checks the shape of each lane's walk but not its start code or
+  whether the lane should have passed or failed a position, and it does not
+  check the gate's beat code against ``LATENCY`` or where a fine window
+  starts against the votes before it. Two neighbouring Vref points with the
+  same code are not told apart. Once a timeout can have ended a step it stops
+  following the program until the next ``START``.
 * The layout report finds the ledger head as every flop loaded from the read
   pointer's next-value nets, because synthesis duplicates the pointer and only
   the copy drives the head. A buffer placed between those nets and the copy

@@ -125,20 +125,51 @@ and is counted into the test result.
        sequencer, and an accepted start raises ``STATUS.BUSY`` within 8
        clocks.
    * - ``gly_chk_order``
-     - Spacing and order of the block's own commands, from the command port
-       and a copy of the configuration taken from APB writes. A gate read is
+     - Order of the block's own work, from the ports alone: the command port,
+       the update handshake, the code outputs, and APB as the testbench
+       drives it (a copy of the configuration from completed writes, and
+       ``STATUS`` and ``STEP_STATUS`` as the testbench reads them). A code
+       output changes only in the clock after one in which ``phyupd_req`` and
+       ``phyupd_ack`` are both 1. From each ``START`` the checker follows the
+       program rank by rank: every table range in order, then the step's
+       traffic position by position, where a position is the traffic between
+       two changes of the swept codes, then its exit range and, after a
+       write eye, the oscillator measurement. Every position runs exactly its
+       traffic (``2 * (HI - LO + 1)`` pattern reads, ``PASSES * N`` pattern
+       reads or WRs, ``READS`` gate reads or ``STROBES`` strobes), and every
+       read or write pass runs ACT, its WRs and RDs at ``TRAIN_COL + 16 i``,
+       and PRE. Latency phases are ``CENTRE + p * 2^(FINE_W-3)`` on every
+       lane, ``p`` from 0 to 7. The nominal read-eye sweep and the write-eye
+       sweep put one code on every lane, 0 to ``CODE_MAX``, the read sweep at
+       the nominal Vref on every group. The other Vref points follow in walk
+       order with one Vref on every group, and at each point every lane walks
+       from a start code (down, then up from the code above the start, then
+       back to the start), or scans at ``k * 2^(FINE_W-2) + 2^(FINE_W-3)`` for
+       at most 16 positions and then walks, and the point ends at the
+       position at which every lane has finished. Leveling runs four coarse
+       positions at ``k * 2^FINE_W``, then the mid range, then the fine
+       search. The gate step runs a whole-UI beat position, an optional
+       half-UI one, then the fine search. In a fine search every group that
+       moves goes up one code per position from a start on the half-UI grid
+       (or 0), never moves again once it stops, and moves ``2^(FINE_W+1)``
+       times unless its window is clipped at 0 or at the top of the range,
+       and the search ends with its longest window. After ``CTRL.ABORT`` the only commands are the one
+       already presented, the precharge of an open row and the step's whole
+       exit range, and no training window is requested. A gate read is
        presented no earlier than ``1 + GATE_CFG.GAP`` clocks after the
-       previous gate read of the step was accepted. The first command of the
-       oscillator read range is accepted at least ``TRK_OSC.WAIT`` clocks
-       after the last command of the start range. A window request rises with
-       type 0 only while ``STATUS.BUSY`` is 1, type 1 only while tracking and
-       not busy, type 2 only while idle. Every pattern read of a latency phase
-       meets all read codes of its rank at ``CENTRE + p * 2^(FINE_W-3)``,
-       phases in order, every pattern read of the nominal read-eye sweep meets
-       all read codes of its rank at one code and the nominal Vref on every
-       group, and every write-eye WR meets all write codes of its rank at one
-       code, with the codes of both sweeps rising by one from 0 to
-       ``CODE_MAX``.
+       previous one was accepted, and the first command of the oscillator
+       read range is accepted at least ``TRK_OSC.WAIT`` clocks after the last
+       command of the start range. A training window rises only after a
+       ``START`` or a write of ``TRK_EN`` and before ``STATUS`` has been read
+       idle, a tracking window only with ``TRK_EN`` set and a firmware window
+       only after ``CTRL.APPLY``, neither while a step runs. ``STATUS`` never
+       names a step behind the command stream and gives the type of the
+       program entry it names. In ``STEP_STATUS`` no entry has a status after
+       one that did not run, after a status that ends the rank, or past the
+       program's ``END``, and a rank that stopped the program is followed by
+       ranks without status. Once a timeout can have ended a step
+       (``STEP_TIMEOUT`` clocks after the last command of the step before),
+       the checker stops following the program until the next ``START``.
    * - ``gly_chk_vr``
      - The valid and ready rule for one internal link. It is instantiated by
        ``gly_chk_handshake`` for each job and shadow-write link.
@@ -186,11 +217,11 @@ named below.
      - ``vref_2d``
      - Vref prediction
 
-``gly_chk_order`` was shown to fire in another way. A copy of the checker,
-kept outside the repository, had each of its five conditions inverted or its
-bound raised by 100,000 clocks, and in ``abort_after_reset`` every one of its
-assertions fired and the test failed. No fault of the design has been shown
-to make it fire.
+``gly_chk_order`` was shown to fire on faults of the design, each applied
+as one line to a copy of the tree. They are deliberate test bugs and are
+never part of the product. The fault, the test and the first message of the
+checker are listed in "Deliberate faults of the order checker" in the
+testbench description.
 
 Command monitor
 ---------------
@@ -359,6 +390,12 @@ Two-dimensional eye, write eye and ranks
 Leveling, gate, targets and tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+Every test that runs the leveling or the gate step sets ``LVL_CFG.STABLE`` to
+4 unless its row says otherwise. With three steps of DQS jitter the noise
+width of the gate's DQS samples is 4, so 4 is the least value that the
+specification allows for the gate, and it also lies inside the leveling
+range for a feedback noise of 3 steps.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 42 42
@@ -402,8 +439,9 @@ Leveling, gate, targets and tracking
        the channel's true centre, misses printed per bit.
    * - ``budget``
      - Both ranks, 16 Vref points, refresh every 1,404 clocks for 106, grants
-       delayed by 64 clocks.
-     - Full training within 1,000,000 clocks, the count printed.
+       delayed by 64 clocks. ``+GATE_GAP=n`` sets ``GATE_CFG.GAP``.
+     - Full training within 1,000,000 clocks, the count and the clocks of
+       each step type printed.
    * - ``track_target``, ``track_target_low_jitter``
      - Full training of both ranks (table, latency, leveling, gate, read eye
        at 16 Vref points, write eye), settle, then 400,000 clocks in which
@@ -516,6 +554,28 @@ Settle, hand-off and abort
        step sweeps are back at their values at the step's start and every
        other code is unchanged. The rerun meets the checks of the centring
        tests.
+   * - ``abort_early``, ``abort_middle``, ``abort_exit``
+     - Each test aborts every step type on every rank, with a reset of the
+       block between cases. A case presets every code to the channel's
+       trained value, enables one rank and runs a clean-up table step and the
+       step under test, whose exit range is an MRW to MR60 with a ``WAIT`` of
+       200 clocks, then pattern mode off and leveling off (MR60 has no
+       function in the DRAM model). The read eye runs three Vref points with
+       the nominal point in the middle. ``CTRL.ABORT`` is written after the
+       step's first command (early), after about half of its commands, drawn
+       from the seed (middle, in the table step during the ``WAIT`` of 96
+       clocks after the clean-up precharge), or 1 to 150 clocks after the
+       MR60 write (exit). After the last case the full program runs on both
+       ranks.
+     - As for ``abort_table`` to ``abort_write_eye``, and also
+       ``STATUS.LAST_STATUS`` ``ABORTED``, ``STATUS.BUSY`` low and no
+       ``STUCK`` within ``CLEANUP_TIMEOUT`` (4,096) clocks of the write plus
+       the polling interval, no ``TIMEOUT`` or ``STUCK`` interrupt, and
+       ``STEP_STATUS`` ``OK`` and ``ABORTED`` on the enabled rank only. The
+       order checker checks that cleanup issues nothing but the precharge of
+       an open row and the whole exit range. The specification gives
+       ``FAIL_INFO`` no value for an aborted program step, so it is not
+       checked here.
 
 Restart, abort and meeting requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -567,6 +627,15 @@ open while ``STATUS.TRACKING`` is 0.
        the last shadow write of the tracking unit, the other codes unchanged.
        The restart after the second abort hands over and tracks within the
        target for 24,000 clocks.
+   * - ``abort_settle_traffic``
+     - Table, read eye and write eye on both ranks with settle and tracking.
+       ``CTRL.ABORT`` is written as soon as a settle pattern read is accepted,
+       after 16 to 192 settle reads drawn from the seed, and in a second run
+       as soon as a settle window is acknowledged. A third run hands over.
+     - The write completes with reads outstanding, or with the window still
+       open. Then the checks of ``abort_settle``, ``FAIL_INFO`` naming step
+       ``END``, and every rank out of its training modes with no row open.
+       The third run ends its program ``OK`` and hands over to tracking.
    * - ``abort_track``
      - ``CTRL.ABORT`` while a tracking request waits for its acknowledge, then
        while a tracking window is open, each retried up to eight times until
@@ -880,7 +949,9 @@ Design review cases
    * - R3
      - ``grant_timeout``, ``abort_pending``, ``stuck_cleanup``,
        ``timeout_vref``, ``abort_write``, ``abort_table`` to
-       ``abort_write_eye``, ``abort_settle``, ``abort_track``
+       ``abort_write_eye``, ``abort_early``, ``abort_middle``,
+       ``abort_exit``, ``abort_settle``, ``abort_settle_traffic``,
+       ``abort_track``
    * - R4
      - ``reset_mid_sweep``
    * - R8

@@ -48,6 +48,7 @@ Plusarg                 Default     Meaning
 ``+MAX_CYCLES=n``       5000000     watchdog in clocks
 ``+VERBOSE``            off         per-lane results in the smoke test
 ``+NO_SEAMLESS_DQS``    off         clears ``seamless_dqs`` of the channel
+``+GATE_GAP=n``         1           ``GATE_CFG.GAP`` of the ``budget`` test
 ======================  ==========  ===============================================
 
 ``make run-<name>`` builds ``build/tb/gly_tb`` and runs one test, and
@@ -557,3 +558,29 @@ plan three positions. The models check the handshakes they see, and the
 testbench derives the expected jobs, step ends and codes from the program and
 the model settings. The cases and checks are listed in the test plan under
 "Sequencer unit testbench".
+
+Deliberate faults of the order checker
+--------------------------------------
+
+The faults below are deliberate test bugs. Each was applied as one line to
+a copy of the tree outside the repository, never to the product, and the
+named test was run on that copy. The message is the first one that
+``gly_chk_order`` printed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Fault in the copy
+     - Test and build
+     - First message of the order checker
+   * - The eye engine's choice of the next Vref point negated
+       (``!(point <= nominal_point)`` in gly_eye), the fault of mutant row 13
+     - ``corner_four_groups``, built as in the test target
+     - ``rank 0 entry 4 (step 5) moved from Vref point 8 (code 64) to Vref
+       67, walk expects point 7 (code 61)`` at clock 51,620. The test itself
+       fails only when the read-eye step times out, near clock 1,075,000.
+
+The fault was applied by hand to a copy of the tracked files, and the corner
+build of that copy was run with the plusargs of the test target. A rerun
+needs a corner build of its own, so it has no make target.

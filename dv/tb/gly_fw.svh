@@ -196,7 +196,7 @@
     apb_write(REG_TRAIN_COL, 32'(11'(train_col)));
   endtask
 
-  task automatic fw_lvl_gate_params(int strobes = 5, int stable = 3, int reads = 4,
+  task automatic fw_lvl_gate_params(int strobes = 5, int stable = 4, int reads = 4,
                                     int fraction = UNIT / 4, int pattern_length = -1,
                                     int gap = 1);
     bit [31:0] word;

@@ -810,6 +810,9 @@
       "abort_gate": t_abort_step(test_name, STEP_GATE);
       "abort_read_eye": t_abort_step(test_name, STEP_READ_EYE);
       "abort_write_eye": t_abort_step(test_name, STEP_WRITE_EYE);
+      "abort_early": t_abort_points(test_name, ABORT_EARLY);
+      "abort_middle": t_abort_points(test_name, ABORT_MIDDLE);
+      "abort_exit": t_abort_points(test_name, ABORT_EXIT);
       default: ran = 0;
     endcase
     test_class_end(ran);
@@ -824,6 +827,7 @@
     case (test_name)
       "track_restart_drain": t_track_restart_drain();
       "abort_settle": t_abort_settle();
+      "abort_settle_traffic": t_abort_settle_traffic();
       "abort_track": t_abort_track();
       "track_requests": t_track_requests();
       default: ran = 0;

@@ -541,3 +541,245 @@
                          kind, entry, rank, abort_cycle - step_start, pending, misses, clocks,
                          ver_stream.checked_steps, ver_stream.spacing_checks);
   endtask
+
+  // ABORT at an early, a middle and an exit point of every step on every rank
+
+  localparam int ABORT_EARLY = 0;
+  localparam int ABORT_MIDDLE = 1;
+  localparam int ABORT_EXIT = 2;
+  localparam int ABORT_EXIT_START = 15;
+  localparam int ABORT_EXIT_COUNT = 3;
+  localparam int ABORT_MARK_MR = 60;
+  localparam int ABORT_MARK_WAIT = 200;
+  localparam int ABORT_VREF_COUNT = 3;
+  localparam int ABORT_VREF_NOMINAL = 1;
+  localparam int ABORT_CLEANUP = 4096;
+  localparam int ABORT_POLL = 8;
+
+  typedef struct {
+    int cases;
+    int restore_misses;
+    longint longest_cleanup;
+    longint clocks;
+  } abort_tally_t;
+
+  // MR60 has no function in the DRAM model, so its write only marks the exit
+  // range, and its WAIT holds the range open for the ABORT.
+  task automatic abort_exit_table();
+    ver_write(REG_TABLE_BASE + 16'(16 * ABORT_EXIT_START),
+              {8'h5A, 8'(ABORT_MARK_MR), 8'(ABORT_MARK_WAIT), 5'b0, 3'(CMD_MRW)});
+    ver_write(REG_TABLE_BASE + 16'(16 * (ABORT_EXIT_START + 1)),
+              {8'h00, 8'(MR_PAT_MODE), 8'h00, 5'b0, 3'(CMD_MRW)});
+    ver_write(REG_TABLE_BASE + 16'(16 * (ABORT_EXIT_START + 2)),
+              {8'h00, 8'(MR_LEVELING), 8'h00, 5'b0, 3'(CMD_MRW)});
+  endtask
+
+  task automatic abort_prog_entry(int index, step_type_e kind, gly_range_t entry_range,
+                                  gly_range_t mid_range, gly_range_t exit_range);
+    ver_write(REG_PROG_BASE + 16'(8 * index),
+              {10'b0, 6'(entry_range.count), 3'b0, 5'(entry_range.start), 4'b0, 4'(kind)});
+    ver_write(REG_PROG_BASE + 16'(8 * index + 4),
+              {2'b0, 6'(exit_range.count), 3'b0, 5'(exit_range.start), 2'b0, 6'(mid_range.count),
+               3'b0, 5'(mid_range.start)});
+  endtask
+
+  // a clean-up table step, then the step under test with the marked exit range
+  task automatic abort_case_program(step_type_e kind);
+    gly_step_list_t steps;
+    gly_range_t exit_range;
+    steps = '{STEP_TABLE};
+    ver_program(steps);
+    handoff_table_wait();
+    abort_exit_table();
+    exit_range = '{ABORT_EXIT_START, ABORT_EXIT_COUNT};
+    case (kind)
+      STEP_TABLE: abort_prog_entry(1, kind, range_cleanup, range_none, exit_range);
+      STEP_WLVL: abort_prog_entry(1, kind, range_level_coarse, range_level_fine, exit_range);
+      STEP_WRITE_EYE: abort_prog_entry(1, kind, range_none, range_none, exit_range);
+      default: abort_prog_entry(1, kind, range_pattern_on, range_none, exit_range);
+    endcase
+  endtask
+
+  // every code at the channel's trained value, so that each step runs as in a full program
+  task automatic abort_presets();
+    for (int r = 0; r < RANKS; r++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        ver_code_write(r, CODE_WDQS, g, chan.leveled_wdqs(r, g));
+        ver_code_write(r, CODE_RE, g, chan.gate_code(r, g, GATE_FRACTION));
+        ver_code_write(r, CODE_VREF, g, int'(vref_points[ABORT_VREF_NOMINAL]));
+      end
+      for (int l = 0; l < LANES; l++) begin
+        ver_code_write(r, CODE_RD, l, $rtoi($floor(chan.true_rd_centre(r, l, cycle) + 0.5)));
+        ver_code_write(r, CODE_WR, l, $rtoi($floor(chan.true_wr_centre(r, l, cycle) + 0.5)));
+      end
+    end
+    ver_apply();
+  endtask
+
+  // commands of the step before a middle ABORT, about half of its traffic
+  function automatic int abort_middle_commands(gly_rng pick, step_type_e kind);
+    case (kind)
+      STEP_LATENCY: return pick.range(200, 300);
+      STEP_WLVL: return pick.range(250, 400);
+      STEP_GATE: return pick.range(200, 300);
+      STEP_READ_EYE: return pick.range(1200, 2000);
+      STEP_WRITE_EYE: return pick.range(3000, 4500);
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic string abort_point_name(int where);
+    case (where)
+      ABORT_EARLY: return "early";
+      ABORT_MIDDLE: return "middle";
+      default: return "exit";
+    endcase
+  endfunction
+
+  // one ABORT of one step on one rank, with its outcome and restore
+  task automatic abort_case(string name, int where, int rank, step_type_e kind, gly_rng pick,
+                            inout abort_tally_t tally);
+    handoff_codes_t start;
+    handoff_codes_t cleaned;
+    handoff_codes_t applied;
+    longint unsigned abort_cycle;
+    longint unsigned idle_cycle;
+    longint unsigned step_start;
+    bit [31:0] word;
+    string what;
+    int first_command;
+    int commands;
+    int pending;
+    int misses;
+    int aborts;
+    bit marked;
+
+    what = $sformatf("%s rank %0d step %0d", name, rank, kind);
+    for (int p = 0; p < VREF_POINTS; p++) vref_points[p] = 7'(58 + 6 * p);
+    ver_setup(.n(4), .vref_nominal(ABORT_VREF_NOMINAL), .vref_count(ABORT_VREF_COUNT));
+    level_params();
+    abort_presets();
+    abort_case_program(kind);
+    ver_load_cfg();
+    ver_snapshot_codes();
+    aborts = dut.u_chk_progress.aborts;
+    ver_start(4'(1 << rank));
+    wait (dut.evt.busy);
+
+    // the step under test, entry 1
+    while (ver_step_end_cycles.size() < 1) @(posedge clk);
+    step_start = cycle;
+    handoff_take(start);
+    first_command = ver_rank_commands[rank];
+    case (where)
+      ABORT_EARLY: begin
+        while (ver_rank_commands[rank] == first_command) @(posedge clk);
+        wait_clocks(pick.range(0, 4));
+      end
+      ABORT_MIDDLE: begin
+        if (kind == STEP_TABLE) begin
+          while (ver_rank_commands[rank] == first_command) @(posedge clk);
+          wait_clocks(pick.range(8, HANDOFF_TABLE_WAIT - 16));
+        end else begin
+          commands = abort_middle_commands(pick, kind);
+          while (ver_rank_commands[rank] < first_command + commands) @(posedge clk);
+        end
+      end
+      default: begin
+        marked = 0;
+        while (!marked) begin
+          @(posedge clk);
+          marked = cmd_valid && cmd_ready && cmd_type == CMD_MRW &&
+              int'(cmd_mr_addr) == ABORT_MARK_MR && int'(cmd_rank) == rank;
+        end
+        wait_clocks(pick.range(1, ABORT_MARK_WAIT - 50));
+      end
+    endcase
+    if (!dut.evt.busy || int'(dut.evt.cur_step) != int'(kind))
+      tb_error($sformatf("%s: step not running at the %s ABORT", what, abort_point_name(where)));
+    ver_abort(abort_cycle);
+
+    // cleanup within its bound, polled through STATUS
+    do begin
+      wait_clocks(ABORT_POLL);
+      ver_read(REG_STATUS, word);
+    end while (word[0] && cycle - abort_cycle < longint'(2 * ABORT_CLEANUP));
+    idle_cycle = cycle;
+    if (word[0] || word[4] || cycle - abort_cycle > longint'(ABORT_CLEANUP + 2 * ABORT_POLL + 16))
+      tb_error($sformatf("%s: STATUS 0x%08h %0d clocks after the ABORT, CLEANUP_TIMEOUT %0d", what,
+                         word, cycle - abort_cycle, ABORT_CLEANUP));
+    if (idle_cycle - abort_cycle > tally.longest_cleanup) tally.longest_cleanup = idle_cycle - abort_cycle;
+    handoff_take(cleaned);
+
+    // specified outcome
+    ver_check_abort_end(abort_cycle, what);
+    if (int'(word[22:20]) != int'(SST_ABORTED))
+      tb_error($sformatf("%s: STATUS.LAST_STATUS %0d, expected ABORTED", what, word[22:20]));
+    for (int r = 0; r < RANKS; r++) begin
+      ver_expect_status(r, 0, (r == rank) ? int'(SST_OK) : int'(SST_NONE), what);
+      ver_expect_status(r, 1, (r == rank) ? int'(SST_ABORTED) : int'(SST_NONE), what);
+      ver_expect_status(r, 2, int'(SST_NONE), what);
+    end
+    ver_expect_irq(4, 1, $sformatf("%s ABORTED", what));
+    ver_expect_irq(3, 0, $sformatf("%s TIMEOUT", what));
+    ver_expect_irq(5, 0, $sformatf("%s STUCK", what));
+    if (dut.u_chk_progress.aborts != aborts + 1)
+      tb_error($sformatf("%s: %0d aborted steps seen, expected one", what,
+                         dut.u_chk_progress.aborts - aborts));
+    if (training[rank] || level_mode[rank] != 2'(LEVEL_OFF))
+      tb_error($sformatf("%s: rank %0d left in a training mode (pattern %0d, leveling %0d)", what,
+                         rank, training[rank], level_mode[rank]));
+    if (ver_row_open[rank]) tb_error($sformatf("%s: rank %0d row left open", what, rank));
+    if (phyupd_req) tb_error($sformatf("%s: phyupd_req up after the program stopped", what));
+
+    // swept codes come back at the next window, and not before
+    pending = handoff_moved(start, cleaned);
+    if (kind != STEP_TABLE && pending > 0 && !word[2])
+      tb_error($sformatf("%s: STATUS 0x%08h, DIRTY clear with the restore pending", what, word));
+    ver_apply();
+    handoff_take(applied);
+    misses = handoff_restore_misses(what, rank, kind, start, cleaned, applied);
+    ver_read(REG_STATUS, word);
+    if (word[2]) tb_error($sformatf("%s: STATUS.DIRTY still set after the restore", what));
+    $display("%s: ABORT %0d clocks into the step, idle %0d clocks later, %0d codes pending, %0d restore misses",
+             what, abort_cycle - step_start, idle_cycle - abort_cycle, pending, misses);
+    tally.cases++;
+    tally.restore_misses += misses;
+  endtask
+
+  task automatic t_abort_points(string name, int where);
+    gly_rng pick;
+    abort_tally_t tally;
+    step_type_e kinds[HANDOFF_ENTRIES];
+    longint clocks;
+    longint unsigned began;
+
+    kinds = '{STEP_TABLE, STEP_LATENCY, STEP_WLVL, STEP_GATE, STEP_READ_EYE, STEP_WRITE_EYE};
+    pick = new(longint'(seed) * 59 + longint'(where));
+    max_cycles = 8_000_000;
+    chan.randomize_target(1.5, 3.0, 0.35, 0.6, 3);
+    chan.fb_noise = chan.jitter;
+    chan.strict_rows = 1;
+    ver_backpressure();
+    tally = '{0, 0, 0, 0};
+    began = cycle;
+    for (int r = 0; r < RANKS; r++) begin
+      foreach (kinds[k]) begin
+        if (tally.cases > 0) begin
+          reset_dut(16);
+          wait_clocks(8);
+        end
+        abort_case(name, where, r, kinds[k], pick, tally);
+      end
+    end
+    tally.clocks = longint'(cycle - began);
+
+    // full rerun
+    reset_dut(16);
+    wait_clocks(8);
+    handoff_train($sformatf("%s rerun", name), clocks);
+    ver_note = $sformatf("%s ABORT in %0d cases (%0d steps on %0d ranks) in %0d clocks, longest cleanup %0d clocks (CLEANUP_TIMEOUT %0d), %0d restore misses, rerun in %0d clocks, %0d cleanups and %0d Vref points checked by the order checker",
+                         abort_point_name(where), tally.cases, HANDOFF_ENTRIES, RANKS, tally.clocks,
+                         tally.longest_cleanup, ABORT_CLEANUP, tally.restore_misses, clocks,
+                         dut.u_chk_order.cleanups_checked, dut.u_chk_order.points_checked);
+  endtask

@@ -121,7 +121,7 @@
     join_none
   endtask
 
-  task automatic level_params(int strobes = 5, int stable = 3, int reads = 4,
+  task automatic level_params(int strobes = 5, int stable = 4, int reads = 4,
                               int fraction = GATE_FRACTION, int pattern_length = -1, int gap = 1);
     bit [31:0] word;
     if (pattern_length < 0) pattern_length = chan.pre_beats + 8;

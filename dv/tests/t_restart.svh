@@ -509,6 +509,94 @@
                          read_worst, write_worst);
   endtask
 
+  // ABORT of settle while its reads run or while its window applies
+  task automatic restart_abort_settle_at(string what, bit in_window, int entries, gly_rng pick,
+                                         output int pending, output longint lead);
+    handoff_codes_t start_codes;
+    longint unsigned abort_cycle;
+    longint unsigned setup_cycle;
+    longint unsigned last_read;
+    longint unsigned from;
+    bit [31:0] abort_word;
+    bit [31:0] word;
+    bit err;
+    bit landed;
+    int aborts;
+    int reads;
+
+    restart_mark_now();
+    ver_read(REG_CTRL, abort_word);
+    abort_word = (abort_word & ~32'h7) | 32'h2;
+    aborts = dut.u_chk_progress.aborts;
+    reads = pick.range(16, RESTART_SETTLE_READS);
+    from = cycle;
+    last_read = 0;
+
+    // settle reads or a settle window, then the write at once
+    forever begin
+      @(posedge clk);
+      if (cycle - from > longint'(RESTART_LIMIT) || !dut.evt.busy) break;
+      if (cmd_valid && cmd_ready && restart_pattern_read()) last_read = cycle;
+      if (in_window && restart_settle_reads >= reads && phyupd_req && phyupd_ack &&
+          phyupd_type == 2'd0)
+        break;
+      if (!in_window && restart_settle_reads >= reads && last_read == cycle) break;
+    end
+    handoff_take(start_codes);
+    ver_apb_timed(1'b1, REG_CTRL, abort_word, word, err, setup_cycle, abort_cycle);
+    if (err) tb_error($sformatf("%s: ABORT write refused", what));
+    landed = in_window ? (phyupd_req && phyupd_ack) : (dut.u_chk_ledger.outstanding > 0);
+    lead = in_window ? 0 : longint'(abort_cycle - last_read);
+    if (!landed)
+      tb_error($sformatf("%s: the ABORT at clock %0d did not meet %s", what, abort_cycle,
+                         in_window ? "an open settle window" : "outstanding settle reads"));
+    restart_expect_aborted(what, abort_cycle, entries, aborts);
+    ver_read(REG_FAIL_INFO, word);
+    if (int'(word[15:12]) != int'(STEP_END))
+      tb_error($sformatf("%s: FAIL_INFO 0x%04h, expected step END", what, word));
+    for (int r = 0; r < RANKS; r++) begin
+      if (training[r] || level_mode[r] != 2'(LEVEL_OFF) || ver_row_open[r])
+        tb_error($sformatf("%s: rank %0d left with pattern mode %0d, leveling %0d, row open %0d",
+                           what, r, training[r], level_mode[r], ver_row_open[r]));
+    end
+    restart_expect_pending(what, start_codes, pending);
+  endtask
+
+  task automatic t_abort_settle_traffic();
+    string name;
+    gly_rng pick;
+    longint clocks;
+    longint stop_clocks;
+    longint lead;
+    longint unsigned began;
+    int traffic_pending;
+    int window_pending;
+
+    name = "abort_settle_traffic";
+    pick = new(longint'(seed) * 61 + 5);
+    began = cycle;
+    track_channel(40, 1);
+    ver_backpressure();
+    track_setup();
+    track_start_watch();
+    handoff_start_watch();
+    restart_start_watch();
+
+    restart_program_start();
+    restart_abort_settle_at({name, " reads"}, 0, 3, pick, traffic_pending, lead);
+    restart_program_start();
+    restart_abort_settle_at({name, " window"}, 1, 3, pick, window_pending, clocks);
+
+    // a new run hands over
+    restart_program_start();
+    ver_wait_idle(RUN_LIMIT, clocks);
+    for (int e = 0; e < 3; e++) level_expect_all(e, SST_OK, name);
+    track_expect_handoff(name);
+    track_stop(name, stop_clocks);
+    ver_note = $sformatf("ABORT %0d clocks after a settle read with %0d lanes pending, ABORT in an open settle window with %0d lanes pending, then hand-off, %0d clocks in all",
+                         lead, traffic_pending, window_pending, cycle - began);
+  endtask
+
   // ABORT into a pending and into an open tracking window is ignored
   task automatic restart_abort_window(string what, bit open, output int tries);
     bit [31:0] status_before;

@@ -1,6 +1,7 @@
   localparam int TARGET_CHANNELS = 4;
   localparam int TARGET_VREF_NOMINAL = 8;
   localparam longint TARGET_BUDGET = 1_000_000;
+  localparam int TARGET_STEPS = 6;
 
   typedef struct {
     int latency[RANKS];
@@ -134,6 +135,11 @@
   // the budget's controller from above.
   task automatic t_budget();
     target_figures_t figures;
+    longint step_clocks[TARGET_STEPS];
+    int gap;
+
+    gap = 1;
+    step_clocks = '{default: 0};
 
     chan.randomize_target(1.5, 3.0, 0.35, 0.6, 3);
     chan.fb_noise = chan.jitter;
@@ -146,12 +152,18 @@
     ctrl.grant_delay_min = 64;
     ctrl.grant_delay_max = 64;
     target_program(8, 3);
+    if ($value$plusargs("GATE_GAP=%d", gap)) level_params(.gap(gap));
     ver_run(ALL_RANKS, figures.clocks);
     target_check("budget", figures);
+    for (int i = 1; i < ver_step_end_cycles.size(); i++)
+      step_clocks[i%TARGET_STEPS] += ver_step_end_cycles[i] - ver_step_end_cycles[i-1];
 
-    $display("budget: full training of %0d ranks with %0d Vref points took %0d clocks (limit %0d), %0d windows, %0d refreshes, %0d commands",
+    $display("budget: full training of %0d ranks with %0d Vref points took %0d clocks (limit %0d), %0d windows, %0d refreshes, %0d commands, GATE_CFG.GAP %0d",
              RANKS, VREF_POINTS, figures.clocks, TARGET_BUDGET, ctrl.grants, ctrl.refreshes,
-             ctrl.injected);
+             ctrl.injected, gap);
+    $display("budget: clocks from the end of the previous step, both ranks: latency %0d, leveling %0d, gate %0d, read eye %0d, write eye %0d, table %0d",
+             step_clocks[1], step_clocks[2], step_clocks[3], step_clocks[4], step_clocks[5],
+             step_clocks[0]);
     if (figures.clocks > TARGET_BUDGET)
       tb_error($sformatf("budget: %0d clocks, limit %0d", figures.clocks, TARGET_BUDGET));
     ver_note = $sformatf("%0d clocks for both ranks (limit %0d), %0d windows, L %s, worst read %0.2f, write %0.2f",
