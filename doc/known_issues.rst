@@ -35,6 +35,18 @@ Failing tests
   step of the centre at hand-off, but the test allows a code that starts that
   close to move by one step at most.
 
+* ``abort_exit`` fails: an ABORT in the exit range of a leveling, gate,
+  read-eye or write-eye step, after the step's final codes have been
+  applied, ends the step with ``ABORTED`` but leaves those final codes in
+  place with ``STATUS.DIRTY`` clear. The specification has cleanup write the
+  swept codes back to their values at the step's start as a pending update.
+  For example, after an ABORT 15,111 clocks into the leveling step of rank 0
+  (during the ``WAIT`` of the first exit-range entry), write DQS group 0 kept
+  its trained code 111 through the next window, where 108, its code at the
+  step's start, was expected. All eight such cases on both ranks show it,
+  with 13 to 35 codes each. Either the design or the specification must
+  change.
+
 Surviving mutants
 -----------------
 

@@ -441,7 +441,15 @@ range for a feedback noise of 3 steps.
      - Both ranks, 16 Vref points, refresh every 1,404 clocks for 106, grants
        delayed by 64 clocks. ``+GATE_GAP=n`` sets ``GATE_CFG.GAP``.
      - Full training within 1,000,000 clocks, the count and the clocks of
-       each step type printed.
+       each step type printed. Refresh holds commands back for 106 of every
+       1,404 clocks, and a position whose traffic meets a refresh waits for
+       its end, so a change of a few clocks per position mostly disappears
+       in these waits. The gate-read spacing (three clocks per gate position
+       at ``GATE_CFG.GAP`` 1) changes the count by 17 clocks and the gate
+       step by 55, measured with ``+GATE_GAP=0`` and ``+NO_SEAMLESS_DQS``.
+       With the DRAM's seamless reads and a ``GAP`` of 0 only the first gate
+       read of a position has a preamble, and in the four-group build the
+       gate step then failed its groups (``ITEM_FAIL``).
    * - ``track_target``, ``track_target_low_jitter``
      - Full training of both ranks (table, latency, leveling, gate, read eye
        at 16 Vref points, write eye), settle, then 400,000 clocks in which
