@@ -666,6 +666,9 @@
     ver_start(4'(1 << rank));
     wait (dut.evt.busy);
 
+    // the monitor clears the step ends of the last case at the clock after the rise
+    repeat (2) @(posedge clk);
+
     // the step under test, entry 1
     while (ver_step_end_cycles.size() < 1) @(posedge clk);
     step_start = cycle;

@@ -585,6 +585,10 @@
     restart_program_start();
     restart_abort_settle_at({name, " reads"}, 0, 3, pick, traffic_pending, lead);
     restart_program_start();
+
+    // the step ends of the first run are cleared only at the clock after the rise
+    repeat (2) @(posedge clk);
+    while (ver_step_end_cycles.size() < 3 * RANKS && dut.evt.busy) @(posedge clk);
     restart_abort_settle_at({name, " window"}, 1, 3, pick, window_pending, clocks);
 
     // a new run hands over
