@@ -47,6 +47,14 @@ Failing tests
   with 13 to 35 codes each. Either the design or the specification must
   change.
 
+* ``abort_settle_traffic`` fails: the ABORT 3 clocks after a settle read
+  passes its checks, but after the ABORT in an open settle window (37 lanes
+  with settle codes pending) the next firmware window leaves 8 lanes of rank
+  0 with write codes one step from the last settle shadow write that the
+  testbench saw (for example lane 0 at 145 where 146 was written), while
+  every read code matches. Whether the design or the testbench's mirror of
+  the shadow writes is wrong has not been found.
+
 Surviving mutants
 -----------------
 
