@@ -40,7 +40,6 @@ Failing tests
   started within one step of the channel's centre. Every code ends within one
   step of the centre at hand-off, but the test allows a code that starts that
   close to move by one step at most.
-
 * ``apply_withdraw`` fails: the firmware request of ``CTRL.APPLY`` stays up
   (``phyupd_type`` 2) while the program started after it issues commands, and
   ``gly_chk_handshake`` fails every new command presented while a
@@ -56,6 +55,25 @@ Failing tests
   failures). The test's own checks pass: in the firmware window 160 read
   codes moved, 151 of them by two steps and none by more, with 33 tracking
   targets and 152 channel centres more than two steps away at the grant.
+* ``abort_exit`` fails: an ABORT in the exit range of a leveling, gate,
+  read-eye or write-eye step, after the step's final codes have been
+  applied, ends the step with ``ABORTED`` but leaves those final codes in
+  place with ``STATUS.DIRTY`` clear. The specification has cleanup write the
+  swept codes back to their values at the step's start as a pending update.
+  For example, after an ABORT 15,111 clocks into the leveling step of rank 0
+  (during the ``WAIT`` of the first exit-range entry), write DQS group 0 kept
+  its trained code 111 through the next window, where 108, its code at the
+  step's start, was expected. All eight such cases on both ranks show it,
+  with 13 to 35 codes each. Either the design or the specification must
+  change.
+* ``abort_settle_traffic`` fails: the ABORT 3 clocks after a settle read
+  passes its checks, but after the ABORT in an open settle window (37 lanes
+  with settle codes pending) the next firmware window leaves 8 lanes of rank
+  0 with write codes one step from the last settle shadow write that the
+  testbench saw (for example lane 0 at 145 where 146 was written), while
+  every read code matches. Whether the design or the testbench's mirror of
+  the shadow writes is wrong has not been found.
+
 
 Features not built
 ------------------
@@ -120,10 +138,11 @@ Weaknesses
   ``FINE_W`` 6 or 0.44 UI at ``FINE_W`` 5 with three steps of jitter).
 * Until the read-eye step ends, an eye-map read can return the first word of a
   point that is rewritten later, as the specification states.
-* The gate tests set ``LVL_CFG.STABLE`` to 3 against DQS jitter of three
-  steps, one below the minimum that the specification states for the gate.
-* The budget test's clock count did not change with the gate-read spacing,
-  while ``gate_phase`` grew by about 6 %. The reason has not been found.
+* At a step boundary ``STATUS`` can name the next program entry in
+  ``PROG_IDX`` while ``STEP`` still gives the type of the entry before it
+  (``budget`` read 0x00240401, entry 4 with step 4 where entry 4 is a read
+  eye). The specification does not say whether the fields of ``STATUS``
+  change together, and the order checker accepts the type of either entry.
 * Six line points and five branch points of the design are reached by no
   test, spread over gly_cmd, gly_eye, gly_lvl, gly_seq_settle, gly_trk and
   gly_upd, and listed by ``make coverage`` in build/coverage. One is the
@@ -227,14 +246,14 @@ Weaknesses
 * After a restart of tracking the worst read error is 2.91 steps
   (``track_restart_drain``) and 2.93 steps (``abort_track``) against the
   limit of 3.
-* The order checker (gly_chk_order) has been shown to fire only on a copy with
-  its conditions inverted, not on a design fault. It takes the running step,
-  ``BUSY``, ``TRACKING`` and the step-end pulse from the sequencer's status
-  interface rather than from the ports, follows the read eye through its
-  nominal point only, and checks no leveling or gate position.
-* Each abort test of the six steps aborts once, at a point drawn from its
-  seed, mostly on rank 1. ``abort_settle`` aborts settle only while a settle
-  request waits for its grant.
+* The order checker (gly_chk_order) follows the program only. It does not
+  follow settle or tracking traffic. At a Vref point other than the nominal
+  one it checks the shape of each lane's walk but not its start code or
+  whether the lane should have passed or failed a position, and it does not
+  check the gate's beat code against ``LATENCY`` or where a fine window
+  starts against the votes before it. Two neighbouring Vref points with the
+  same code are not told apart. Once a timeout can have ended a step it stops
+  following the program until the next ``START``.
 * The layout report finds the ledger head as every flop loaded from the read
   pointer's next-value nets, because synthesis duplicates the pointer and only
   the copy drives the head. A buffer placed between those nets and the copy
