@@ -637,8 +637,8 @@ Settle step
 After the program has run for every enabled rank, the settle step refines the
 read codes of all enabled ranks together with edge votes on the block's own
 reads, and then corrects their write codes from the oscillator. It removes the
-drift that built up while later ranks trained and seeds the write loop's
-rate estimates.
+drift that built up while later ranks trained and brings the write loop's
+counts up to date.
 
 A vote is taken on every valid transition as defined in "Valid beats and edge
 samples". Votes are kept per (rank, lane), with the rank of a lane taken from
@@ -691,8 +691,8 @@ Then, with the read codes inside their eyes, every enabled rank that has an
 oscillator baseline is measured twice, each time followed by a training window
 that applies its write targets (see "Write loop"). The first of these windows
 also applies the hand-off read codes. Without such a rank a window of their
-own applies them. The first measurement of the step resets the rank's write
-estimate and the second seeds its rate. Settle then ends:
+own applies them. Both measurements update the rank's write estimate as in
+tracking. Settle then ends:
 
 ==============================================  ============  ===========================
 Rounds ended by                                 Result        Report
@@ -811,20 +811,26 @@ plus the clocks from the start of the read range to the end of the
 measurement).
 
 For every (rank, group) the loop keeps the last accepted count ``Y`` and a
-rate ``V`` in units of ``2^-20`` count per clock. ``dt`` is the number of
-clocks between the ends of the rank's previous accepted measurement and this
-one, saturated at 65535. For each group, with ``G`` the signed ``TRK_GAIN``:
+rate ``V`` in units of ``2^-20`` count per clock. The baseline measurement
+sets ``Y`` to ``C0`` and ``V`` to 0. ``dt`` is the number of clocks between
+the ends of the rank's previous accepted measurement and this one, saturated
+at 65535. For each group, with ``G`` the signed ``TRK_GAIN``:
 
 =========  ===================================================================
 Quantity   Value
 =========  ===================================================================
 check      ``|C - C0| <= TRK_PRED.OSC_BOUND``, or ``OSC_BOUND`` is 0
-``V'``     0 for the first measurement of a settle step, otherwise
+``V'``     ``V`` when ``dt`` is 65535, otherwise
            ``V + floor((C * 2^20 - Y * 2^20 - V * dt) / 2^KI_SHIFT)``,
            limited to ``+-(2^19 - 1)``
 ``Y'``     ``C``
-``N``      ``(C - C0) * 2^4 + floor(V' * (LEAD + age) / 2^16)``
-``K``      ``floor((N * G / 2^8 + 2^3) / 2^4)``, limited to
+``N``      ``(C - C0) * 2^4 + floor(V' * (LEAD + age) / 2^16)`` in
+           tracking, ``(C - C0) * 2^4 + floor(V' * age / 2^16)`` in settle
+``B``      ``2^12 - 1`` when ``|V'| >= 2^8`` and ``V'`` and ``G`` have the
+           same sign (``G`` of 0 counts as positive), 0 when
+           ``|V'| >= 2^8`` and their signs differ, ``2^11`` when
+           ``|V'| < 2^8``
+``K``      ``floor((N * G + B) / 2^12)``, limited to
            ``+-(2^(COARSE_W + FINE_W) - 1)``
 =========  ===================================================================
 
@@ -834,18 +840,39 @@ as one shadow write of write codes. A group that fails the check is not
 changed at all: its state stays, no shadow write is made, and the block sets
 the sticky ``TRK_STATUS.OSC_REJECT`` and ``IRQ_STATUS.ITEM_FAIL``. Such a count
 is read through a lane outside its eye or comes from a faulty oscillator, and
-applying it would move the group's write codes far from their centre. The
-first measurement of a rank after its baseline is handled as the first of a
-settle step.
+applying it would move the group's write codes far from their centre.
 
-``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop too, and suits it when
-it is about ``log2`` of a rank's measurement period plus 3. With ``PERIOD``
-2,000, ``KI_SHIFT`` 14 and ``LEAD`` 8,000 the write error stays within the
-tracking target in the tracking tests.
-When a set of measurements fits in ``PERIOD``, the count behind a write
-target is at most ``PERIOD`` plus the length of one set old when a window
-applies it, so with ``PERIOD`` 2,000, ``WAIT`` 200 and two ranks it is at
-most about 2,500 clocks.
+``B`` rounds the target toward the drift once the rate is clearly non-zero
+(``2^-12`` count per clock, about a quarter of the tracking ramp at four
+counts per fine step), so a code that a window moves the whole way never
+trails its estimate by a rounding. A slower rate rounds to nearest, because
+the sign of a rate that small follows the noise of the counts. A count that
+comes 65535 clocks or more after the rank's previous one gives no rate, so it
+only sets ``Y``. This is usually the case at the first settle of a program,
+when a rank was measured last at its baseline and later ranks trained since,
+and after a long stop. Settle and the start of tracking do not clear ``V``, so
+tracking starts with the rate that settle or an earlier run of tracking left.
+Settle targets take no lead, because a training window applies them in full.
+A code that settle leaves on its centre is then moved by the full two steps at
+the first tracking window, which leaves it between 0 and 2 steps ahead of the
+centre when the rate is known.
+
+``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop too, and suits it when it
+is about ``log2`` of a rank's measurement period plus 3. ``G`` converts a
+count difference into fine steps with 8 fraction bits (64 at four counts per
+fine step).
+
+Write error is measured against the lane's trained write centre (the
+``CENTRE`` field of its write ``RESULT`` word) plus the channel's write drift
+since the rank's baseline, because the oscillator sees drift only. With
+``PERIOD`` 2,000, ``WAIT`` 200, two ranks, ``KI_SHIFT`` 14 and ``LEAD`` 8,000,
+under the tracking ramp with grants on a fixed grid of 8,000 clocks, the write
+error stays within the tracking target of three fine steps whenever the ramp
+starts. A grant that comes ``d`` clocks after its slot adds ``d / 4,000``
+steps, which are not recovered. When a set of measurements fits in ``PERIOD``,
+the count behind a write target is at most ``PERIOD`` plus the length of one
+set old when a window applies it, so with ``PERIOD`` 2,000, ``WAIT`` 200 and
+two ranks it is at most about 2,500 clocks.
 
 In tracking, a measurement set starts at hand-off and then every
 ``TRK_OSC.PERIOD`` clocks (0 turns the write loop off), independently of
@@ -861,9 +888,21 @@ Stopping and restart
 ''''''''''''''''''''
 
 When ``CTRL.TRK_EN`` is cleared no pass or job starts any more. A job in
-progress runs to its end and its reads are compared. Pass and measurement
-results that have not yet been presented as shadow writes are dropped, and
-shadow codes already written stay pending until the next window of any type.
+progress runs to its end and its reads are compared. An oscillator
+measurement whose start range has been requested is one job: it waits
+``TRK_OSC.WAIT`` clocks and runs its read range as usual, and its count is
+then dropped, so it changes neither the loop's state nor
+``TRK_STATUS.OSC_COUNT``. Pass and measurement results that have not yet been
+presented as shadow writes are dropped, and shadow codes already written stay
+pending until the next window of any type.
+
+A tracking request that has not been acknowledged is withdrawn. A tracking
+window that the controller has acknowledged runs on by the rules of "Update
+window" until every pending group has been applied once or ``WIN_LEN`` groups
+have been applied, and ``phyupd_req`` then falls. After that window no code
+changes and no window is requested until tracking restarts or firmware
+requests one. ``STATUS.TRACKING`` falls once the jobs and the window have ended
+and every read has been compared.
 
 Tracking resumes only through settle, because the codes drift while the loops
 are stopped. Once tracking has run since the last ``CTRL.START`` or reset, a
@@ -1081,7 +1120,10 @@ Result and eye-map words
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A ``RESULT`` word holds [8:0] LEFT, [17:9] RIGHT, [26:18] CENTRE and
-[29:27] STATUS (0 not trained, 1 centred, 2 failed, 3 clamped). An ``EYE_MAP``
+[29:27] STATUS (0 not trained, 1 centred, 2 failed). A centre lies between
+its lane's edges, which are codes of the sweep, so it is never outside the
+code range. Codes that tracking carries past the range are reported by
+``IRQ_STATUS.CLAMP`` and leave the result words unchanged. An ``EYE_MAP``
 word holds [8:0] the narrowest width in fine steps (0 when closed),
 [12:9] the number of live lanes and [15] VALID. Words that no step has written
 since reset, or since a ``START`` whose ``RANK_EN`` included their rank, read

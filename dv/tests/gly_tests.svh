@@ -788,6 +788,7 @@
     ran = 1;
     case (test_name)
       "track_stop": t_track_stop();
+      "track_stop_osc": t_track_stop_osc();
       "track_reset": t_track_reset();
       "track_apb": t_track_apb();
       "track_osc_bound": t_track_osc_bound();
@@ -814,6 +815,9 @@
       "abort_gate": t_abort_step(test_name, STEP_GATE);
       "abort_read_eye": t_abort_step(test_name, STEP_READ_EYE);
       "abort_write_eye": t_abort_step(test_name, STEP_WRITE_EYE);
+      "abort_early": t_abort_points(test_name, ABORT_EARLY);
+      "abort_middle": t_abort_points(test_name, ABORT_MIDDLE);
+      "abort_exit": t_abort_points(test_name, ABORT_EXIT);
       default: ran = 0;
     endcase
     test_class_end(ran);
@@ -828,6 +832,7 @@
     case (test_name)
       "track_restart_drain": t_track_restart_drain();
       "abort_settle": t_abort_settle();
+      "abort_settle_traffic": t_abort_settle_traffic();
       "abort_track": t_abort_track();
       "stop_precharge": t_stop_precharge();
       "track_requests": t_track_requests();
