@@ -52,9 +52,10 @@ gly_evt_if      all to regs            status, events, result and map writes,
                                        latency result, captured MRR values
 gly_code_if     upd to all             active arrays, dirty flags
 gly_shw_if      engines to upd         one (rank, group) shadow write per
-                                       handshake, per-lane mask, signed value
-gly_win_if      seq to upd             window request, tracking mode, busy,
-                                       done
+                                       handshake, per-lane mask, signed value,
+                                       step limit
+gly_win_if      seq to upd             window request, tracking mode,
+                                       withdrawal, busy, done
 gly_job_if      seq and trk to cmd     job request and progress, stop
 gly_ldg_if      cmd to cmp             ledger head, pop, clock counter
 gly_cres_if     cmp to engines         pass error counts, DQS windows, MRR
@@ -77,7 +78,9 @@ A shadow write (``gly_shw_if``) names a code kind, a rank, a group and a
 per-lane mask. For lane codes element ``i`` is lane ``group * GROUP_BITS + i``.
 For the per-group kinds only element 0 counts. The value is two's complement
 with a bit of headroom on either side, so a value outside the code range is
-clamped by ``gly_upd`` and flagged.
+clamped by ``gly_upd`` and flagged. The limit bit is stored with every code
+that the write sets and applies that code at most two fine steps per window.
+Only ``gly_trk`` sets it, for the writes of its tracking passes.
 
 ``gly_upd`` takes one shadow write per cycle, in fixed priority: ``gly_seq``
 first, then the firmware port of ``gly_regs``, ``gly_eye``, ``gly_lvl`` and
@@ -92,7 +95,9 @@ or is withdrawn. When ``req`` is held and nothing is pending it pulses ``done``
 without a window. ``dirty_any`` in ``gly_code_if`` is conservative: it also
 covers a shadow write that has been accepted but is not yet in the dirty
 flags. A master therefore checks ``dirty_any`` after every ``done`` and asks
-again while it is 1.
+again while it is 1. ``withdraw`` is held by ``gly_seq`` during cleanup. While
+it is 1 no request is raised, and one that is not acknowledged is dropped,
+including the request of a pending ``CTRL.APPLY``.
 
 The step port (``gly_step_if``) is the same for both engines. The sequencer
 pulses ``start`` with the step kind and rank. Then, while the engine is not
@@ -142,6 +147,69 @@ lane that travels. The round counter and the count of quiet rounds stay in
 ``gly_trk``. After the rounds a hand-off pass of the same datapath writes the
 rounded phase of every lane, with the lead product forced to zero.
 
+Write loop budget
+-----------------
+
+The write loop takes its phase straight from the oscillator count, which the
+channel model moves by four counts per fine step of write drift and rounds to
+whole counts. There is no phase filter, so the phase error is the count's
+rounding (an eighth of a step) plus the drift over the count's age that the
+rate does not yet cover. The rate is a first-order loop on the count's
+innovation. With ``KI_SHIFT`` 14 and a count every 2,000 clocks each count
+removes about an eighth of the rate error, and a rate of 2^-12 count per clock
+(about a quarter of the tracking ramp) turns the target's rounding toward the
+drift.
+
+The worst case for the lead is a ramp of one step per 4,000 clocks that starts
+just after a window. By the next window the centre has moved two steps, and a
+code that the window does not move by two keeps its shortfall for good. The
+target rounds toward the drift, so it asks for two steps as long as the terms
+below stay under one step. The figures hold for ``PERIOD`` 2,000, ``WAIT`` 200,
+two ranks, ``LEAD`` 8,000, ``TRK_GAIN`` 64 and grants on a fixed grid of
+8,000 clocks.
+
+==========================================  =========  ================================
+Term                                        Steps      Origin
+==========================================  =========  ================================
+offset of the code before the ramp          0.63       half a count (0.13) and the
+                                                       rounding of a target at rest
+                                                       (0.5)
+phase lag at the apply, age included        0.12       a count up to 2,500 clocks old,
+                                                       extrapolated by the rate known
+                                                       at the window
+rounding of the target                      0          toward the drift
+phase noise, three sigma                    0          none beyond the count's rounding
+lead from the rate estimate                 0 or more
+sum                                         0.75       under one step
+==========================================  =========  ================================
+
+The code then sits at most 0.63 steps behind the centre after that window and
+keeps that offset, so the write error stays within 2.63 steps, and a grant
+that comes 64 clocks late adds 0.02. A ramp that starts at any other moment
+finds a code that a window has already moved toward a target with some rate
+in it, which leaves a smaller offset.
+
+Settle writes its targets without the lead, because its windows are not
+step-limited and a lead applied in full would put a code two steps ahead of
+its centre with the rounding on top. With a known rate, as after a stop under
+the ramp, the code is handed over on its centre and the first tracking window
+moves it by two steps, which leaves it between 0 and 2 steps ahead.
+
+A ramp that runs through settle is the one case with a larger offset. The
+two settle counts are only a training window apart, too close to give a rate,
+so tracking starts with a rate near zero. The first tracking window can then
+apply a target without lead, and the code keeps an offset of up to 0.82
+steps, with a phase error of up to 0.45 steps at the first window that moves
+it by two.
+
+``scripts/write_loop_budget.py`` runs the loop's arithmetic as the
+specification gives it over 64 ramp start phases, eight offsets and both
+directions of the ramp. It gives a worst write error of 2.61 steps for a ramp
+that starts while tracking (phase error at the first full window within 0.12
+steps) and 2.82 steps for a ramp through settle. With oscillator noise of one
+count either way (``--noise 1``) the figures are 2.84 and 2.82, and the phase
+error at the first full window reaches 0.37 and 0.70 steps.
+
 Pipelining
 ----------
 
@@ -150,10 +218,13 @@ follows.
 
 * Compare: a three-clock input history, then align, XOR with popcount, and
   accumulate, each in its own stage.
-* Update: the error class of every (rank, group) is kept in registers, the
-  pick is a masked priority encoder on those classes behind a round-robin
-  pointer mask, and the selected group's next values are computed in the
-  cycle after the pick.
+* Update: the error class of every (rank, group) is kept in registers. It is
+  recomputed in the cycle after a shadow write lands or a group is applied,
+  by one calculator for each of the two ports, which reads the written entry
+  (or the entry just applied, whose new codes are kept in a register) from
+  the arrays. The pick is a masked priority encoder on those classes behind a
+  round-robin pointer mask, and the selected group's next values are computed
+  in the cycle after the pick.
 * Command issue: the next command and the next PRBS15 burst are prepared one
   cycle ahead, so a command can be accepted every cycle. The precharge of a
   stop waits on the registered ledger count, not on the retire in flight.

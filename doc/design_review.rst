@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who worked
 concrete cases through it. A second reading of the plan and the requirements
-added the S rows. Each row gives the failing case, its severity, the fix that
-the design carries, and the test or run that covers it. Test names are those of
+added the S rows, and a review of a tracking redesign the T rows. Each row
+gives the failing case, its severity, the fix that the design carries (or why
+there is none), and the test or run that covers it. Test names are those of
 the top-level test list (``make test``) unless a make target is named.
 
 .. list-table::
@@ -196,3 +197,50 @@ the top-level test list (``make test``) unless a make target is named.
        holds the modport drives the six members from ports of its own.
      - ``make elab`` (hierarchy kept), ``make netlist`` (smoke test on the
        netlist, conflicting drivers fail the target)
+   * - T1
+     - A ramp that starts just after a window, with the code a twentieth of a
+       step under its centre and no rate yet: the target rounds a step short,
+       the code moves one step, the offset after the window freezes near -1
+       and the error reaches -3 before every later window.
+     - high
+     - Not fixed. Targets lead by ``TRK_PRED.LEAD``, but no loop built so far
+       keeps the budget of that window under one step at three steps of
+       jitter (see the known issues).
+     - ``track_ramp_late``, ``track_ramp_late_mirror`` (phase 200 starts a
+       twentieth of a step in), ``track_ramp_handoff``,
+       ``track_ramp_handoff_mirror``
+   * - T2
+     - A settle that ends on every lane's innovation of one round: with three
+       steps of jitter all 160 lanes pass together in about 1.5 % of rounds,
+       so a working loop runs to its round limit and reports not settled.
+     - high
+     - Not fixed. Settle still ends after eight rounds without a travelling
+       lane. A settle with a fixed number of rounds and an averaged check was
+       built and removed with the loop it belonged to.
+     - ``track_ramp_handoff`` and ``track_ramp_handoff_mirror`` (four
+       settles each), ``settle_offset``, ``settle_no_drift``,
+       ``track_settle``
+   * - T3
+     - A restart under the ramp with grants every 8,000 clocks, whose settle
+       targets are written for the training grant delay, is applied 1.95
+       steps behind. In a traffic gap with targets written only on votes the
+       last target is reached and the error grows to -4.
+     - high
+     - Partly fixed. Each shadow entry carries the step limit of the mode
+       that wrote it. Settle targets are not written with the tracking lead.
+     - ``track_restart_slow``, ``track_traffic_gap``
+   * - T4
+     - A controller that counts 8,000 clocks from its previous grant, with a
+       late grant: the centre moves 2 + d/4,000 steps while the code moves
+       two, and the loss stays.
+     - medium
+     - The tracking tests grant on a fixed 8,000-clock grid, and
+       ``track_late_grant`` measures the cost of one late slot.
+     - ``track_late_grant``
+   * - T5
+     - A detector scaled by the leading one of its vote count has a gain
+       between 1 and 2, so a quiet lane dithers and its phase noise doubles.
+     - medium
+     - Not fixed. The read loop scales its vote difference by
+       ``KP_SHIFT`` for an interval, so its gain follows the traffic.
+     - ``track_traffic_mix``

@@ -27,11 +27,53 @@ Failing tests
   steps behind the centre ``TRK_PRED.LEAD`` clocks ahead after the first
   window (160 lanes), for the reason given for ``track_settle``. The tracking
   error then stays within 2.93 steps.
+* ``track_stop_osc`` fails: clearing ``CTRL.TRK_EN`` a few clocks into a
+  tracking window ends the window about two clocks later with the acknowledge
+  still high, so groups that trail their targets are not applied, where the
+  specification lets the window run to its end. The oscillator part of the
+  test passes. A change of gly_upd that let an acknowledged tracking window
+  run on made the test pass, but the update unit testbench then missed a
+  window done in its four-rank build, so it is not part of the design. The
+  test was run on that change only.
 * ``settle_no_drift`` fails: without a shift of the channel, settle moves six
   read codes by two steps (for example from 173 to 171), each of which
   started within one step of the channel's centre. Every code ends within one
   step of the centre at hand-off, but the test allows a code that starts that
   close to move by one step at most.
+* ``apply_withdraw`` fails: the firmware request of ``CTRL.APPLY`` stays up
+  (``phyupd_type`` 2) while the program started after it issues commands, and
+  ``gly_chk_handshake`` fails every new command presented while a
+  non-tracking window is requested (16 failures). The block does not hold off
+  a program's commands, nor a firmware request, when one meets the other. In
+  the abort round the request fell 1 clock after the step end and the code
+  was applied at the next window. The timeout round then waited for the end
+  of the table step instead of the timed-out step; the test was corrected
+  and has not been run since.
+* ``track_apply_limit`` fails: tracking issues its reads while the firmware
+  request that was open when tracking started waits for its grant, which
+  ``gly_chk_handshake`` fails for the reason given for ``apply_withdraw`` (7
+  failures). The test's own checks pass: in the firmware window 160 read
+  codes moved, 151 of them by two steps and none by more, with 33 tracking
+  targets and 152 channel centres more than two steps away at the grant.
+* ``abort_exit`` fails: an ABORT in the exit range of a leveling, gate,
+  read-eye or write-eye step, after the step's final codes have been
+  applied, ends the step with ``ABORTED`` but leaves those final codes in
+  place with ``STATUS.DIRTY`` clear. The specification has cleanup write the
+  swept codes back to their values at the step's start as a pending update.
+  For example, after an ABORT 15,111 clocks into the leveling step of rank 0
+  (during the ``WAIT`` of the first exit-range entry), write DQS group 0 kept
+  its trained code 111 through the next window, where 108, its code at the
+  step's start, was expected. All eight such cases on both ranks show it,
+  with 13 to 35 codes each. Either the design or the specification must
+  change.
+* ``abort_settle_traffic`` fails: the ABORT 3 clocks after a settle read
+  passes its checks, but after the ABORT in an open settle window (37 lanes
+  with settle codes pending) the next firmware window leaves 8 lanes of rank
+  0 with write codes one step from the last settle shadow write that the
+  testbench saw (for example lane 0 at 145 where 146 was written), while
+  every read code matches. Whether the design or the testbench's mirror of
+  the shadow writes is wrong has not been found.
+
 
 Features not built
 ------------------
@@ -68,7 +110,13 @@ Missed targets
   within about 1.3 steps of their centres under the ramp, but a code handed
   over on its centre lags by the drift of one grant interval at the first
   window, and a window moves a code by at most two steps. This is the third
-  attempt at the figure.
+  attempt at the figure. A fourth, a read loop with vote collections of a
+  fixed size, rates per group from the mean innovation, targets rewritten
+  every 512 clocks and rounded toward the rate, and a settle of fixed rounds
+  that hands its phases and rates to tracking, reached 3.55 steps
+  (``track_target``, 3 lanes over, all in the acquisition after hand-off) and
+  made ``settle_offset``, ``abort_track`` and ``track_fair`` fail, so it is
+  not part of the design.
 * Clock: the default build meets 2.78 ns at the floorplan stage only. The
   layout build meets setup and hold at both corners after clock-tree
   synthesis (setup +271 ps, hold +19 ps). After global routing its setup slack
@@ -90,10 +138,11 @@ Weaknesses
   ``FINE_W`` 6 or 0.44 UI at ``FINE_W`` 5 with three steps of jitter).
 * Until the read-eye step ends, an eye-map read can return the first word of a
   point that is rewritten later, as the specification states.
-* The gate tests set ``LVL_CFG.STABLE`` to 3 against DQS jitter of three
-  steps, one below the minimum that the specification states for the gate.
-* The budget test's clock count did not change with the gate-read spacing,
-  while ``gate_phase`` grew by about 6 %. The reason has not been found.
+* At a step boundary ``STATUS`` can name the next program entry in
+  ``PROG_IDX`` while ``STEP`` still gives the type of the entry before it
+  (``budget`` read 0x00240401, entry 4 with step 4 where entry 4 is a read
+  eye). The specification does not say whether the fields of ``STATUS``
+  change together, and the order checker accepts the type of either entry.
 * Six line points and five branch points of the design are reached by no
   test, spread over gly_cmd, gly_eye, gly_lvl, gly_seq_settle, gly_trk and
   gly_upd, and listed by ``make coverage`` in build/coverage. One is the
@@ -127,6 +176,14 @@ Weaknesses
 * A code-window write can wait for one latency-step burst of the sequencer
   (one item per group) at the shadow port, which the refusal of the window
   while a step runs rules out in use.
+* Under a ramp that runs through settle, the write loop starts tracking with
+  a rate near zero, because the two settle counts of a rank are only a
+  training window apart. The first tracking window can then apply a write
+  target without lead. The loop arithmetic run by
+  ``scripts/write_loop_budget.py`` leaves a code up to 0.82 steps behind after
+  the first window that moves it by two, with a phase error there of up to
+  0.45 steps, or 0.70 steps (over half a step) with oscillator noise of one
+  count. The worst write error in that run is 2.82 steps.
 * ``track_settle_write`` passes at exactly 3.00 steps, the limit, so its
   margin is nil. A restart of tracking through settle takes about 12,400
   clocks.
@@ -137,9 +194,30 @@ Weaknesses
   loop variants tried during development.
 * The settle case of the tracking unit testbench checks the codes at hand-off
   only and prints the tracking error after it.
+* The read detector cannot resolve the centre inside one step. The channel
+  draws one integer jitter value per lane and burst, so at a fixed code a
+  lane's votes do not depend on where the centre lies between two codes. A
+  lane at rest holds either of them, and its offset before a ramp lies
+  anywhere between -1 and 1 step. With the two-step limit and grants every
+  8,000 clocks a code that rests just under one step below its centre when a
+  ramp starts reaches nearly 3 steps of error even when every later window
+  moves it two steps, so the tracking target leaves no margin for it.
+* A window with budget left waits for shadow writes that are on their way
+  into the class registers. A stream of writes, at least one every second
+  clock, to pairs that the window has not applied and that each leave their
+  pair clean keeps the window open without applying anything. No source
+  writes at that rate, and no test or proof bounds the window's length in
+  clocks.
+* On the netlist the shadow limit flags are not visible, so ``gly_chk_step``
+  and ``gly_chk_carry`` do not check the two-step limit there.
 * In ``track_target`` some rank-1 groups keep their codes at the first
-  tracking window after hand-off. A window that closes early while shadow
-  writes are arriving is suspected but not confirmed.
+  tracking window after hand-off. A window with budget left could end while a
+  shadow write was still on its way into the class registers, which lag an
+  accepted write by up to three clocks. That is fixed (see "Update window" in
+  the interface specification). ``track_target`` still fails with the same
+  figures after the fix (3 lanes over, worst read error 3.22 steps), and
+  whether rank-1 groups still keep their codes at the first window has not
+  been checked.
 * Mutant row 21 is caught only by the sequencer unit testbench, whose compare
   model lets ``idle`` trail a read by two clocks as the design allows.
   gly_cmp trails by one, so at the top level the fault only starts the next
@@ -153,7 +231,6 @@ Weaknesses
   withdraw it.
 * The window type is taken when the request rises, so codes written while a
   firmware request is open are applied in a window of ``phyupd_type`` 2.
-* ``RESULT`` status 3 (clamped) is specified but no step writes it.
 * The controller model programs no row active time (tRAS) and no read to
   precharge time, so neither is enforced by ``cmd_ready`` nor checked by the
   DRAM model. Refresh is not seen by the DRAM model either.
@@ -169,22 +246,17 @@ Weaknesses
   Settle needs a training window per round, its 16 rounds end without a quiet
   run, and read codes are about 30 steps behind when tracking resumes. The
   restart tests let the controller grant at once until the hand-off.
-* Clearing ``CTRL.TRK_EN`` during the oscillator wait of a measurement ends
-  the stop about six clocks later without the measurement's count reads. The
-  specification does not say whether that measurement is a job in progress.
-  Clearing it inside a tracking window ends the window about two clocks later
-  with the acknowledge still high.
 * After a restart of tracking the worst read error is 2.91 steps
   (``track_restart_drain``) and 2.93 steps (``abort_track``) against the
   limit of 3.
-* The order checker (gly_chk_order) has been shown to fire only on a copy with
-  its conditions inverted, not on a design fault. It takes the running step,
-  ``BUSY``, ``TRACKING`` and the step-end pulse from the sequencer's status
-  interface rather than from the ports, follows the read eye through its
-  nominal point only, and checks no leveling or gate position.
-* Each abort test of the six steps aborts once, at a point drawn from its
-  seed, mostly on rank 1. ``abort_settle`` aborts settle only while a settle
-  request waits for its grant.
+* The order checker (gly_chk_order) follows the program only. It does not
+  follow settle or tracking traffic. At a Vref point other than the nominal
+  one it checks the shape of each lane's walk but not its start code or
+  whether the lane should have passed or failed a position, and it does not
+  check the gate's beat code against ``LATENCY`` or where a fine window
+  starts against the votes before it. Two neighbouring Vref points with the
+  same code are not told apart. Once a timeout can have ended a step it stops
+  following the program until the next ``START``.
 * The layout report finds the ledger head as every flop loaded from the read
   pointer's next-value nets, because synthesis duplicates the pointer and only
   the copy drives the head. A buffer placed between those nets and the copy

@@ -93,13 +93,16 @@ and is counted into the test result.
        which a code changes.
    * - ``gly_chk_carry``
      - The coarse and fine fields of one code change together. A code changes
-       at most once per window, so a carry that lands in two cycles fails. In
-       a tracking window a code moves at most 2 fine steps per change, so the
-       first half of a split carry shows as a jump of about one UI and fails.
+       at most once per window, so a carry that lands in two cycles fails. A
+       code whose shadow limit flag is set moves at most 2 fine steps per
+       change, so the first half of a split carry shows as a jump of about one
+       UI and fails.
    * - ``gly_chk_step``
-     - In a tracking window (``phyupd_type`` 1) no code moves more than 2 fine
-       steps from its value before the window, and the codes of one
-       (rank, group) change in at most one cycle.
+     - A code whose shadow limit flag was set when its step was computed (two
+       clocks before it changes) moves no more than 2 fine steps from its
+       value before the window, in a window of any type. The codes of one
+       (rank, group) change in at most one cycle of a window. The limit flags
+       are internal, so on the netlist only the second rule is checked.
    * - ``gly_chk_ledger``
      - A model of the outstanding reads is kept from the command port. Every
        pop of the ledger has a read behind it, matches the oldest read in
@@ -130,20 +133,51 @@ and is counted into the test result.
        sequencer, and an accepted start raises ``STATUS.BUSY`` within 8
        clocks.
    * - ``gly_chk_order``
-     - Spacing and order of the block's own commands, from the command port
-       and a copy of the configuration taken from APB writes. A gate read is
+     - Order of the block's own work, from the ports alone: the command port,
+       the update handshake, the code outputs, and APB as the testbench
+       drives it (a copy of the configuration from completed writes, and
+       ``STATUS`` and ``STEP_STATUS`` as the testbench reads them). A code
+       output changes only in the clock after one in which ``phyupd_req`` and
+       ``phyupd_ack`` are both 1. From each ``START`` the checker follows the
+       program rank by rank: every table range in order, then the step's
+       traffic position by position, where a position is the traffic between
+       two changes of the swept codes, then its exit range and, after a
+       write eye, the oscillator measurement. Every position runs exactly its
+       traffic (``2 * (HI - LO + 1)`` pattern reads, ``PASSES * N`` pattern
+       reads or WRs, ``READS`` gate reads or ``STROBES`` strobes), and every
+       read or write pass runs ACT, its WRs and RDs at ``TRAIN_COL + 16 i``,
+       and PRE. Latency phases are ``CENTRE + p * 2^(FINE_W-3)`` on every
+       lane, ``p`` from 0 to 7. The nominal read-eye sweep and the write-eye
+       sweep put one code on every lane, 0 to ``CODE_MAX``, the read sweep at
+       the nominal Vref on every group. The other Vref points follow in walk
+       order with one Vref on every group, and at each point every lane walks
+       from a start code (down, then up from the code above the start, then
+       back to the start), or scans at ``k * 2^(FINE_W-2) + 2^(FINE_W-3)`` for
+       at most 16 positions and then walks, and the point ends at the
+       position at which every lane has finished. Leveling runs four coarse
+       positions at ``k * 2^FINE_W``, then the mid range, then the fine
+       search. The gate step runs a whole-UI beat position, an optional
+       half-UI one, then the fine search. In a fine search every group that
+       moves goes up one code per position from a start on the half-UI grid
+       (or 0), never moves again once it stops, and moves ``2^(FINE_W+1)``
+       times unless its window is clipped at 0 or at the top of the range,
+       and the search ends with its longest window. After ``CTRL.ABORT`` the only commands are the one
+       already presented, the precharge of an open row and the step's whole
+       exit range, and no training window is requested. A gate read is
        presented no earlier than ``1 + GATE_CFG.GAP`` clocks after the
-       previous gate read of the step was accepted. The first command of the
-       oscillator read range is accepted at least ``TRK_OSC.WAIT`` clocks
-       after the last command of the start range. A window request rises with
-       type 0 only while ``STATUS.BUSY`` is 1, type 1 only while tracking and
-       not busy, type 2 only while idle. Every pattern read of a latency phase
-       meets all read codes of its rank at ``CENTRE + p * 2^(FINE_W-3)``,
-       phases in order, every pattern read of the nominal read-eye sweep meets
-       all read codes of its rank at one code and the nominal Vref on every
-       group, and every write-eye WR meets all write codes of its rank at one
-       code, with the codes of both sweeps rising by one from 0 to
-       ``CODE_MAX``.
+       previous one was accepted, and the first command of the oscillator
+       read range is accepted at least ``TRK_OSC.WAIT`` clocks after the last
+       command of the start range. A training window rises only after a
+       ``START`` or a write of ``TRK_EN`` and before ``STATUS`` has been read
+       idle, a tracking window only with ``TRK_EN`` set and a firmware window
+       only after ``CTRL.APPLY``, neither while a step runs. ``STATUS`` never
+       names a step behind the command stream and gives the type of the
+       program entry it names. In ``STEP_STATUS`` no entry has a status after
+       one that did not run, after a status that ends the rank, or past the
+       program's ``END``, and a rank that stopped the program is followed by
+       ranks without status. Once a timeout can have ended a step
+       (``STEP_TIMEOUT`` clocks after the last command of the step before),
+       the checker stops following the program until the next ``START``.
    * - ``gly_chk_vr``
      - The valid and ready rule for one internal link. It is instantiated by
        ``gly_chk_handshake`` for each job and shadow-write link.
@@ -191,11 +225,11 @@ named below.
      - ``vref_2d``
      - Vref prediction
 
-``gly_chk_order`` was shown to fire in another way. A copy of the checker,
-kept outside the repository, had each of its five conditions inverted or its
-bound raised by 100,000 clocks, and in ``abort_after_reset`` every one of its
-assertions fired and the test failed. No fault of the design has been shown
-to make it fire.
+``gly_chk_order`` was shown to fire on faults of the design, each applied
+as one line to a copy of the tree. They are deliberate test bugs and are
+never part of the product. The fault, the test and the first message of the
+checker are listed in "Deliberate faults of the order checker" in the
+testbench description.
 
 Command monitor
 ---------------
@@ -267,6 +301,16 @@ Main path and robustness
        request.
      - ``ABORTED`` in the clock after the write, the request withdrawn
        within 64 clocks, restore as in ``grant_timeout``.
+   * - ``apply_withdraw``
+     - A code-window write and ``CTRL.APPLY`` with grants withheld, then a
+       table and a read-eye step started while the firmware request waits.
+       Once with ``CTRL.ABORT`` 2,000 clocks into the program, once with a
+       ``STEP_TIMEOUT`` of 20,000 clocks.
+     - The firmware request withdrawn within 2 clocks of the step end, no
+       request during cleanup, the request raised again with the code still
+       pending and ``STATUS.DIRTY`` set, then with grants back the written
+       code on the port, ``APPLY_DONE`` set and the read codes and Vref at
+       their start values.
    * - ``stuck_cleanup``
      - The controller stops accepting commands for good 300 commands into the
        sweep. ``STEP_TIMEOUT`` 20,000, ``CLEANUP_TIMEOUT`` 2,000.
@@ -364,6 +408,12 @@ Two-dimensional eye, write eye and ranks
 Leveling, gate, targets and tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+Every test that runs the leveling or the gate step sets ``LVL_CFG.STABLE`` to
+4 unless its row says otherwise. With three steps of DQS jitter the noise
+width of the gate's DQS samples is 4, so 4 is the least value that the
+specification allows for the gate, and it also lies inside the leveling
+range for a feedback noise of 3 steps.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 42 42
@@ -407,8 +457,17 @@ Leveling, gate, targets and tracking
        the channel's true centre, misses printed per bit.
    * - ``budget``
      - Both ranks, 16 Vref points, refresh every 1,404 clocks for 106, grants
-       delayed by 64 clocks.
-     - Full training within 1,000,000 clocks, the count printed.
+       delayed by 64 clocks. ``+GATE_GAP=n`` sets ``GATE_CFG.GAP``.
+     - Full training within 1,000,000 clocks, the count and the clocks of
+       each step type printed. Refresh holds commands back for 106 of every
+       1,404 clocks, and a position whose traffic meets a refresh waits for
+       its end, so a change of a few clocks per position mostly disappears
+       in these waits. The gate-read spacing (three clocks per gate position
+       at ``GATE_CFG.GAP`` 1) changes the count by 17 clocks and the gate
+       step by 55, measured with ``+GATE_GAP=0`` and ``+NO_SEAMLESS_DQS``.
+       With the DRAM's seamless reads and a ``GAP`` of 0 only the first gate
+       read of a position has a preamble, and in the four-group build the
+       gate step then failed its groups (``ITEM_FAIL``).
    * - ``track_target``, ``track_target_low_jitter``
      - Full training of both ranks (table, latency, leveling, gate, read eye
        at 16 Vref points, write eye), settle, then 400,000 clocks in which
@@ -448,6 +507,17 @@ Leveling, gate, targets and tracking
        ``PROG_DONE``). After the first tracking window every read code within
        one step of the centre ``LEAD`` clocks ahead, then the tracking target
        for 60,000 clocks.
+   * - ``track_stop_osc``
+     - Tracking under the ramp. ``CTRL.TRK_EN`` is cleared in the oscillator
+       wait of a rank 0 measurement while grants are held back, then,
+       after a restart, a few clocks into a tracking window.
+     - The stopped measurement issues its count reads after ``WAIT`` and
+       ``STATUS.TRACKING`` stays set until they are issued,
+       ``TRK_STATUS.OSC_COUNT`` keeps its value, and neither a code nor
+       ``phyupd_req`` moves afterwards. The stopped window applies every
+       group whose write code trails the channel's centre ``LEAD`` clocks
+       ahead by 1.5 steps or more, by at most two steps per code, and no
+       code moves or window is requested after it.
    * - ``track_osc_bound``
      - ``OSC_BOUND`` of 1,024 counts and no drift. One oscillator count of
        rank 0 is replaced by its true value plus 4,096, then a write ramp of
@@ -462,9 +532,80 @@ Leveling, gate, targets and tracking
        shadow writes and the code ports. Each group of the largest class is
        applied within ``ceil(D / WIN_LEN)`` windows, ``D`` being the size of
        that class, and the class holds more groups than the windows take.
+   * - ``track_apply_limit``
+     - After training and a stop, a code-window write and ``CTRL.APPLY`` with
+       grants withheld, then tracking started by an empty program without
+       settle and a read ramp of one step per 1,000 clocks. Grants return when
+       a quarter of the lanes have a read target more than 2 steps from their
+       code, or after 60,000 clocks.
+     - The first window after the grant has ``phyupd_type`` 2. In it no read
+       or write code moves more than 2 fine steps, and at least one read code
+       takes a full two-step move. The test reports how many lanes had a read
+       target or a channel centre more than 2 steps away at the grant.
    * - ``track_reset``, ``track_apb``
      - Reset during tracking, APB result reads during tracking.
      - Clean rerun, results unchanged and readable.
+   * - ``track_ramp_handoff``, ``track_ramp_handoff_mirror``
+     - Training with leveling and gate preset, then four restarts through
+       settle with prompt grants. At each hand-off a ramp of one step per
+       4,000 clocks starts, and grants come on a fixed 8,000-clock grid laid
+       so that the ramp starts 200, 2,000, 4,000 and 7,800 clocks after a
+       slot. The cases alternate in direction, rising first in
+       ``track_ramp_handoff`` and falling first in the mirror, so both
+       directions meet every phase and the drift stays within one case. The ramp
+       that starts 200 clocks after a
+       slot begins a twentieth of a step in. Each case runs 60,000 clocks,
+       and the drift then holds for 40,000 clocks of tracking before the next
+       stop.
+     - ``SETTLE_OK`` at every hand-off, the tracking target, the window rule,
+       and every read and write code taking the full limit once, with a
+       frozen offset between -1 and 3 that never grows.
+   * - ``track_ramp_late``, ``track_ramp_late_mirror``
+     - As above, but each ramp starts after 100,000 clocks of tracking
+       without drift, at the four phases against the grid.
+     - As above.
+   * - ``track_traffic_gap``
+     - Grants on the grid and the ramp. After 40,000 clocks the controller's
+       traffic stops for 20,000 clocks, then runs for 40,000 more. The
+       block's own oscillator reads go on.
+     - The tracking target, the window rule in every window of the gap, at
+       least two windows in the gap, frozen offsets as above. Votes per lane
+       before and during the gap are counted from the slice ports and printed.
+   * - ``track_restart_slow``
+     - Grants on the grid and the ramp, 60,000 clocks of tracking, then a stop
+       and a restart while the ramp goes on, with grants on the grid also
+       during the restart's settle.
+     - Before and from the restart's hand-off on, 60,000 clocks each: the
+       tracking target, the window rule and frozen offsets as above.
+   * - ``track_late_grant``
+     - Grants on the grid and the ramp. Once every code takes the full limit,
+       one slot is granted 1,000 clocks late, then the grid itself moves by
+       1,000 clocks.
+     - For every code that takes the full limit, the offset after the late
+       window falls by 1,000 / 4,000 steps (within 0.05), returns at the next
+       slot of the fixed grid, falls again when the grid moves, and then
+       stays. The tracking target throughout.
+   * - ``track_traffic_mix``
+     - Grants on the grid. The controller's own accesses are 80 % reads on
+       rank 0 and 20 % on rank 1. 40,000 clocks without drift, then the ramp.
+     - Rank 0 sees at least twice the votes of rank 1 (counted from the slice
+       ports). Without drift, each rank's read codes more than half a step
+       off the centre in at most 10 % of the samples. Under the ramp the
+       tracking target, the window rule, frozen offsets as above, and the mean
+       frozen read offsets of the two ranks within half a step of each other.
+
+The window rule is checked from the ports and the channel only. When a
+tracking window opens, the target of every code is the channel's centre
+``TRK_PRED.LEAD`` clocks later (the trained write centre plus the drift for
+write codes). A code whose target lies more than 2.75 steps away (the limit,
+half a step of rounding and a quarter step of phase noise) must move by
+exactly 2 steps toward it in that
+window, once it has taken the full limit in an earlier window since the ramp
+started. Windows that are cut short, or whose ``WIN_LEN`` is below the number
+of (rank, group) pairs, are counted but not failed. The frozen offset of a
+code is its offset from the centre right after the first window in which it
+took the full limit. The tests print per rank the codes due, the short ones,
+and the worst lane with its frozen offset.
 
 Every tracking test also checks two ages at each tracking window. A read
 target that the window applies must have been written no more than
@@ -521,6 +662,28 @@ Settle, hand-off and abort
        step sweeps are back at their values at the step's start and every
        other code is unchanged. The rerun meets the checks of the centring
        tests.
+   * - ``abort_early``, ``abort_middle``, ``abort_exit``
+     - Each test aborts every step type on every rank, with a reset of the
+       block between cases. A case presets every code to the channel's
+       trained value, enables one rank and runs a clean-up table step and the
+       step under test, whose exit range is an MRW to MR60 with a ``WAIT`` of
+       200 clocks, then pattern mode off and leveling off (MR60 has no
+       function in the DRAM model). The read eye runs three Vref points with
+       the nominal point in the middle. ``CTRL.ABORT`` is written after the
+       step's first command (early), after about half of its commands, drawn
+       from the seed (middle, in the table step during the ``WAIT`` of 96
+       clocks after the clean-up precharge), or 1 to 150 clocks after the
+       MR60 write (exit). After the last case the full program runs on both
+       ranks.
+     - As for ``abort_table`` to ``abort_write_eye``, and also
+       ``STATUS.LAST_STATUS`` ``ABORTED``, ``STATUS.BUSY`` low and no
+       ``STUCK`` within ``CLEANUP_TIMEOUT`` (4,096) clocks of the write plus
+       the polling interval, no ``TIMEOUT`` or ``STUCK`` interrupt, and
+       ``STEP_STATUS`` ``OK`` and ``ABORTED`` on the enabled rank only. The
+       order checker checks that cleanup issues nothing but the precharge of
+       an open row and the whole exit range. The specification gives
+       ``FAIL_INFO`` no value for an aborted program step, so it is not
+       checked here.
 
 Restart, abort and meeting requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -572,6 +735,15 @@ open while ``STATUS.TRACKING`` is 0.
        the last shadow write of the tracking unit, the other codes unchanged.
        The restart after the second abort hands over and tracks within the
        target for 24,000 clocks.
+   * - ``abort_settle_traffic``
+     - Table, read eye and write eye on both ranks with settle and tracking.
+       ``CTRL.ABORT`` is written as soon as a settle pattern read is accepted,
+       after 16 to 192 settle reads drawn from the seed, and in a second run
+       as soon as a settle window is acknowledged. A third run hands over.
+     - The write completes with reads outstanding, or with the window still
+       open. Then the checks of ``abort_settle``, ``FAIL_INFO`` naming step
+       ``END``, and every rank out of its training modes with no row open.
+       The third run ends its program ``OK`` and hands over to tracking.
    * - ``abort_track``
      - ``CTRL.ABORT`` while a tracking request waits for its acknowledge, then
        while a tracking window is open, each retried up to eight times until
@@ -900,8 +1072,9 @@ Design review cases
    * - R3
      - ``grant_timeout``, ``abort_pending``, ``stuck_cleanup``,
        ``timeout_vref``, ``abort_write``, ``abort_table`` to
-       ``abort_write_eye``, ``abort_settle``, ``abort_track``,
-       ``stop_precharge``
+       ``abort_write_eye``, ``abort_early``, ``abort_middle``,
+       ``abort_exit``, ``abort_settle``, ``abort_settle_traffic``,
+       ``abort_track``, ``stop_precharge``
    * - R4
      - ``reset_mid_sweep``
    * - R8
@@ -911,6 +1084,18 @@ Design review cases
        ``settle_no_drift``, ``track_restart_drain``
    * - R10
      - ``track_target`` (count age at every window), ``track_osc_bound``
+   * - T1
+     - ``track_ramp_late``, ``track_ramp_late_mirror``,
+       ``track_ramp_handoff``, ``track_ramp_handoff_mirror``
+   * - T2
+     - ``track_ramp_handoff``, ``track_ramp_handoff_mirror``,
+       ``settle_offset``, ``settle_no_drift``, ``track_settle``
+   * - T3
+     - ``track_restart_slow``, ``track_traffic_gap``
+   * - T4
+     - ``track_late_grant``
+   * - T5
+     - ``track_traffic_mix``
 
 The leveling, gate and clamp cases (R5, R6 and R7) are exercised by the tests
 of the third group. The tracking invariants are checked by ``gly_chk_carry`` and

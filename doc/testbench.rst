@@ -48,6 +48,7 @@ Plusarg                 Default     Meaning
 ``+MAX_CYCLES=n``       5000000     watchdog in clocks
 ``+VERBOSE``            off         per-lane results in the smoke test
 ``+NO_SEAMLESS_DQS``    off         clears ``seamless_dqs`` of the channel
+``+GATE_GAP=n``         1           ``GATE_CFG.GAP`` of the ``budget`` test
 ======================  ==========  ===============================================
 
 ``make run-<name>`` builds ``build/tb/gly_tb`` and runs one test, and
@@ -256,6 +257,8 @@ Field                     Meaning                                    Default
 ``drift_rd``              read centre drift per clock                0
 ``drift_wr``              write centre drift per clock               0
 ``drift_start``           clock at which drift starts                0
+``drift_base_rd``         read drift held before ``drift_start``     0
+``drift_base_wr``         write drift held before ``drift_start``    0
 ``drift_stop``            clock at which drift stops                 never
 ``pre_beats``             preamble length in beats                   4
 ``pre_pattern``           preamble DQS level, bit i at beat i        ``0100``
@@ -296,8 +299,8 @@ Function                                  Value
 ``osc_count(rank, group, at_cycle)``      oscillator count
 ========================================  =================================
 
-Drift is ``rate * (cycle - drift_start)`` after ``drift_start`` and 0 before,
-and it holds its value from ``drift_stop`` on. The oscillator count moves by
+Drift is ``base + rate * (cycle - drift_start)`` after ``drift_start`` and
+``base`` before, and it holds its value from ``drift_stop`` on. The oscillator count moves by
 ``osc_per_step`` for every step of write drift and of ``wr_shift``.
 The latencies of the ranks of one channel differ by at most 6 beats.
 
@@ -470,6 +473,9 @@ Field                   Default   Meaning
 ``grant_delay_max``     0         most clocks from request to drain
 ``grant_period``        0         least clocks between grants, 0 for none
 ``grant_lead``          0         clocks by which a periodic drain starts early
+``grant_grid``          0         grid of grant slots in clocks, 0 for none
+``grant_origin``        0         clock of one slot of the grid
+``grant_late``          0         clocks added to the next slot only
 ``early_close_pct``     0         chance that a window is cut short
 ``ack_drop``            0         cut the next window short, then clear
 ``withhold_grant``      0         never acknowledge
@@ -479,6 +485,7 @@ Field                   Default   Meaning
 ``traffic_pct``         25        chance per clock of an own command
 ``own_bank``            30        bank used by own traffic
 ``own_bursts``          4         reads and writes per own row
+``own_read_pct``        50        per rank, chance that an own access is a read
 ======================  ========  ==============================================
 
 A read's data burst must not overlap the previous one on the bus, and a rank
@@ -493,7 +500,11 @@ passed. It then drains, which means it accepts no command from the block and
 issues none of its own. When every read burst has ended and ``drain_tail``
 clocks have passed, ``phyupd_ack`` rises and stays until the request falls. A
 lead that covers the drain keeps periodic windows at most ``grant_period``
-clocks apart. A window
+clocks apart. With ``grant_grid``, a request waits for the first slot
+(``grant_origin`` plus a multiple of ``grant_grid``) after the previous
+grant, the drain starts ``grant_lead`` clocks ahead of it, and ``phyupd_ack``
+rises in the slot's clock, or later when the drain takes longer. The
+tracking tests use this to grant on a fixed 8,000-clock grid. A window
 that is cut short drops the ack after 1 to 4 cycles with the request still
 high. A request that falls before the ack is a withdrawal and the grant is
 abandoned.
@@ -582,3 +593,29 @@ plan three positions. The models check the handshakes they see, and the
 testbench derives the expected jobs, step ends and codes from the program and
 the model settings. The cases and checks are listed in the test plan under
 "Sequencer unit testbench".
+
+Deliberate faults of the order checker
+--------------------------------------
+
+The faults below are deliberate test bugs. Each was applied as one line to
+a copy of the tree outside the repository, never to the product, and the
+named test was run on that copy. The message is the first one that
+``gly_chk_order`` printed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Fault in the copy
+     - Test and build
+     - First message of the order checker
+   * - The eye engine's choice of the next Vref point negated
+       (``!(point <= nominal_point)`` in gly_eye), the fault of mutant row 13
+     - ``corner_four_groups``, built as in the test target
+     - ``rank 0 entry 4 (step 5) moved from Vref point 8 (code 64) to Vref
+       67, walk expects point 7 (code 61)`` at clock 51,620. The test itself
+       fails only when the read-eye step times out, near clock 1,075,000.
+
+The fault was applied by hand to a copy of the tracked files, and the corner
+build of that copy was run with the plusargs of the test target. A rerun
+needs a corner build of its own, so it has no make target.

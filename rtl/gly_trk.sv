@@ -114,6 +114,7 @@ module gly_trk
   logic osc_stop;
   logic osc_busy;
   logic osc_reject;
+  logic [15:0] osc_lead;
   logic [RANKS-1:0] baseline_valid;
   logic [15:0] first_count;
 
@@ -344,6 +345,9 @@ module gly_trk
   assign pi_stop  = state == ST_STOP;
   assign osc_stop = state == ST_STOP;
 
+  // Settle windows are not step-limited, so a settle write target takes no lead.
+  assign osc_lead = (mode == MODE_SETTLE) ? '0 : cfg.trk_lead;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -522,6 +526,7 @@ module gly_trk
   assign shw.group = pick_osc ? osc_group : pi_group;
   assign shw.mask  = '1;
   assign shw.value = pick_osc ? osc_value : pi_value;
+  assign shw.limit = mode == MODE_TRACK;
 
   // handshake and status
   always_ff @(posedge clk) begin
@@ -644,7 +649,7 @@ module gly_trk
       .store(osc_store),
       .start_rank(osc_rank),
       .stop(osc_stop),
-      .fresh_all(settle_reset),
+      .abort(abort_stop),
       .busy(osc_busy),
       .baseline_valid(baseline_valid),
       .first_count(first_count),
@@ -655,7 +660,7 @@ module gly_trk
       .read_cnt(cfg.trk_osc_read_cnt),
       .wait_clks(cfg.trk_osc_wait),
       .gain(cfg.trk_wr_gain),
-      .lead(cfg.trk_lead),
+      .lead(osc_lead),
       .bound(cfg.trk_osc_bound),
       .rate_shift(cfg.trk_ki_shift),
       .job_req(osc_job_req),

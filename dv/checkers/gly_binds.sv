@@ -1,5 +1,7 @@
 // the carry and step checkers see only ports of the top, so they are bound
 // where the testbench has the same names when the top is the netlist
+// The entry limit flags are internal to the update engine, so on the netlist
+// the step limit and the carry jump are not checked.
 `ifdef GLY_NETLIST
 `define GLY_PORT_SCOPE gly_tb
 `else
@@ -16,6 +18,11 @@ bind `GLY_PORT_SCOPE gly_chk_carry #(
   .rst_n(rst_n),
   .phyupd_req(phyupd_req),
   .phyupd_type(phyupd_type),
+`ifdef GLY_NETLIST
+  .limited('0),
+`else
+  .limited(u_upd.limit_q),
+`endif
   .rd_coarse(rd_coarse),
   .rd_fine(rd_fine),
   .wr_coarse(wr_coarse),
@@ -36,6 +43,11 @@ bind `GLY_PORT_SCOPE gly_chk_step #(
   .rst_n(rst_n),
   .phyupd_req(phyupd_req),
   .phyupd_type(phyupd_type),
+`ifdef GLY_NETLIST
+  .limited('0),
+`else
+  .limited(u_upd.limit_q),
+`endif
   .rd_coarse(rd_coarse),
   .rd_fine(rd_fine),
   .wr_coarse(wr_coarse),
@@ -151,24 +163,29 @@ bind gly_top gly_chk_order #(
   .paddr(paddr),
   .pwdata(pwdata),
   .pstrb(pstrb),
+  .prdata(prdata),
   .pready(pready),
   .pslverr(pslverr),
   .cmd_valid(cmd_valid),
   .cmd_ready(cmd_ready),
   .cmd_type(cmd_type),
   .cmd_rank(cmd_rank),
+  .cmd_bank(cmd_bank),
+  .cmd_row(cmd_row),
+  .cmd_col(cmd_col),
   .cmd_mr_addr(cmd_mr_addr),
   .cmd_mr_data(cmd_mr_data),
   .phyupd_req(phyupd_req),
   .phyupd_type(phyupd_type),
-  .busy(evt.busy),
-  .tracking(evt.tracking),
-  .step_end(evt.step_end),
-  .cur_step(evt.cur_step),
+  .phyupd_ack(phyupd_ack),
   .rd_coarse(rd_coarse),
   .rd_fine(rd_fine),
   .wr_coarse(wr_coarse),
   .wr_fine(wr_fine),
+  .re_coarse(re_coarse),
+  .re_fine(re_fine),
+  .wdqs_coarse(wdqs_coarse),
+  .wdqs_fine(wdqs_fine),
   .vref(vref)
 );
 

@@ -642,6 +642,7 @@
   `include "t_handoff.svh"
   `include "t_restart.svh"
   `include "t_stop.svh"
+  `include "t_ramp.svh"
 
   // Every class of tests runs in its own process. Verilator emits each process as
   // one C++ function, and a single process holding every test made one file that
@@ -686,6 +687,7 @@
       "early_close": t_early_close();
       "grant_timeout": t_grant_timeout();
       "abort_pending": t_abort_pending();
+      "apply_withdraw": t_apply_withdraw();
       "stuck_cleanup": t_stuck_cleanup();
       "reset_mid_sweep": t_reset_mid_sweep();
       default: ran = 0;
@@ -786,10 +788,12 @@
     ran = 1;
     case (test_name)
       "track_stop": t_track_stop();
+      "track_stop_osc": t_track_stop_osc();
       "track_reset": t_track_reset();
       "track_apb": t_track_apb();
       "track_osc_bound": t_track_osc_bound();
       "track_fair": t_track_fair();
+      "track_apply_limit": t_track_apply_limit();
       default: ran = 0;
     endcase
     test_class_end(ran);
@@ -811,6 +815,9 @@
       "abort_gate": t_abort_step(test_name, STEP_GATE);
       "abort_read_eye": t_abort_step(test_name, STEP_READ_EYE);
       "abort_write_eye": t_abort_step(test_name, STEP_WRITE_EYE);
+      "abort_early": t_abort_points(test_name, ABORT_EARLY);
+      "abort_middle": t_abort_points(test_name, ABORT_MIDDLE);
+      "abort_exit": t_abort_points(test_name, ABORT_EXIT);
       default: ran = 0;
     endcase
     test_class_end(ran);
@@ -825,9 +832,30 @@
     case (test_name)
       "track_restart_drain": t_track_restart_drain();
       "abort_settle": t_abort_settle();
+      "abort_settle_traffic": t_abort_settle_traffic();
       "abort_track": t_abort_track();
       "stop_precharge": t_stop_precharge();
       "track_requests": t_track_requests();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  // ramps against the grant grid, traffic gaps and late grants
+  initial begin : ramp_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "track_ramp_handoff": t_ramp_handoff(test_name, 1);
+      "track_ramp_handoff_mirror": t_ramp_handoff(test_name, -1);
+      "track_ramp_late": t_ramp_late(test_name, 1);
+      "track_ramp_late_mirror": t_ramp_late(test_name, -1);
+      "track_traffic_gap": t_track_traffic_gap();
+      "track_restart_slow": t_track_restart_slow();
+      "track_late_grant": t_track_late_grant();
+      "track_traffic_mix": t_track_traffic_mix();
       default: ran = 0;
     endcase
     test_class_end(ran);
