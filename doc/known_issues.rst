@@ -156,16 +156,18 @@ Weaknesses
 * The time of a whole CI run is estimated from CPU times, not measured.
   Each unit mutant row builds one configuration of its unit testbench
   without coverage, one that a run of the row showed to catch it. Measured
-  on a loaded machine, the 24 unit rows took 43 CPU-minutes together, from
-  0.7 to 6.6 CPU-minutes a row (the update unit's rows cost most, because
-  its testbench holds three sizes in one build). Before, two rows that built
+  on a loaded machine, the 24 unit rows took 48 CPU-minutes together, from
+  0.7 to 6.5 CPU-minutes a row. The three rows of the update unit cost most
+  (5.6 to 6.5 CPU-minutes), because its testbench holds three sizes in one
+  build and cannot run one of them alone. Before, two rows that built
   every configuration with coverage took 4.2 (eye) and 10.0 (tracking)
   CPU-minutes, against 1.0 and 1.6 now, and the 24 rows were put at about
   144 CPU-minutes. The other parts of a CI run (``make test``, ``formal``,
   ``coverage``, the two top-level mutant rows and the four proofs) were not
   measured again and are taken from the earlier estimate, 96 to 186
-  CPU-minutes. A CI run on 2 cores is therefore estimated at 70 to 115
-  minutes, within the limit of 120 minutes but not shown by a run.
+  CPU-minutes. A CI run on 2 cores is therefore estimated at 72 to 117
+  minutes, within the limit of 120 minutes by a small margin at the upper
+  end, and not shown by a run.
 * The ``phyupd_ack`` input and the ledger head feed several thousand flop
   enables. After placement of the layout build their paths have 992 ps and
   895 ps of setup slack at the slow corner. In the default build they are
