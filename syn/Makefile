@@ -29,17 +29,29 @@ synth:
 	    | grep -E "^(Startpoint|Endpoint)|slack" | grep -B2 slack || (echo "missing $$path path"; exit 1); \
 	done
 
-# layout at the reduced size named in config.mk
-PNR = $(ORFS) DESIGN_NICKNAME=gly_top_small
+# layout unit by unit at the layout size named in config.mk
+UNITS ?= gly_regs gly_seq gly_cmd gly_cmp gly_eye gly_lvl gly_trk gly_upd
+MACRO_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x32.lib
+UNIT_PARAMS = $(shell sed -n 's/^export UNIT_TOP_PARAMS = //p' config.mk)
+
 pnr:
 	@test -d $(FLOW_HOME) || (echo "missing OpenROAD flow at $(FLOW_HOME)"; exit 1)
-	@mkdir -p $(BUILD)
-	$(PNR) > $(BUILD)/pnr.log 2>&1 || (tail -30 $(BUILD)/pnr.log; exit 1)
-	$(PNR) run RUN_SCRIPT=$(abspath pnr_report.tcl) RUN_LOG_NAME_STEM=pnr_timing \
-	  > $(BUILD)/reports/asap7/gly_top_small/base/pnr_timing.rpt 2>&1 || (echo "timing report failed"; exit 1)
-	bash check_pnr.sh $(BUILD)
+	@set -e; for unit in $(UNITS); do $(MAKE) --no-print-directory pnr-$$unit; done
+	bash check_pnr.sh $(BUILD) $(UNITS)
 
-# synthesis only, at the layout size, for the netlist checks
+pnr-%:
+	@mkdir -p $(BUILD)/elab $(BUILD)/reports/asap7/$*/base
+	UNIT=$* PROJECT_ROOT=$(abspath ..) UNIT_TOP_PARAMS="$(UNIT_PARAMS)" \
+	  MACRO_LIB=$(MACRO_LIB) UNIT_VERILOG=$(BUILD)/elab/$*.new.v \
+	  yosys -c unit_elab.tcl > $(BUILD)/elab/$*.log 2>&1 || (tail -20 $(BUILD)/elab/$*.log; exit 1)
+	@# an unchanged unit keeps its netlist and layout stages
+	@cmp -s $(BUILD)/elab/$*.new.v $(BUILD)/elab/$*.v || mv $(BUILD)/elab/$*.new.v $(BUILD)/elab/$*.v
+	$(ORFS) UNIT=$* > $(BUILD)/pnr_$*.log 2>&1 || (tail -30 $(BUILD)/pnr_$*.log; exit 1)
+	$(ORFS) UNIT=$* run RUN_SCRIPT=$(abspath pnr_report.tcl) RUN_LOG_NAME_STEM=pnr_timing \
+	  > $(BUILD)/reports/asap7/$*/base/pnr_timing.rpt 2>&1 || (echo "timing report failed"; exit 1)
+
+# synthesis only of the whole top at the layout size, for the netlist checks
+PNR = $(ORFS) DESIGN_NICKNAME=gly_top_small
 netlist:
 	@test -d $(FLOW_HOME) || (echo "missing OpenROAD flow at $(FLOW_HOME)"; exit 1)
 	@mkdir -p $(BUILD)

@@ -1,6 +1,13 @@
 export PLATFORM = asap7
+
+# UNIT names one unit to be laid out on its own (make pnr)
+ifeq ($(UNIT),)
 export DESIGN_NAME = gly_top
 export DESIGN_NICKNAME ?= gly_top
+else
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+endif
 
 export PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell sed -e 's/\#.*//' $(PROJECT_ROOT)/rtl/gly.f))
@@ -9,6 +16,11 @@ export VERILOG_DEFINES = -DGLY_ASAP7_MACROS
 export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
+ifneq ($(UNIT),)
+# the unit comes from unit_elab.tcl, elaborated and written out as Verilog
+export VERILOG_FILES = $(WORK_HOME)/elab/$(UNIT).v
+export SYNTH_HDL_FRONTEND =
+endif
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 0
 export ADDER_MAP_FILE :=
@@ -39,6 +51,23 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_place.tcl
 export PLACE_DENSITY = 0.55
 # the core is far from congested at this density, and the placer's
 # routability passes cost most of its run time at this size
+export GPL_ROUTABILITY_DRIVEN = 0
+export SKIP_LAST_GASP = 1
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 20
+endif
+
+# a unit at the layout size, with the macros placed by the flow
+ifneq ($(UNIT),)
+export UNIT_TOP_PARAMS = RANKS 1 GROUPS 4 GROUP_BITS 4 FINE_W 6
+# a unit has thousands of port bits, so its pins are packed at one track and
+# its core is sized for the perimeter they need
+export CORE_UTILIZATION = 30
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_DENSITY = 0.60
+# the placer's timing and routability passes cost most of its run time, and
+# the repairs after placement and clock-tree synthesis close the timing
+export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 export SKIP_LAST_GASP = 1
 export HOLD_SLACK_MARGIN = 20

@@ -1,12 +1,20 @@
-# Timing constraints of gly_top: one clock at 360 MHz (2,777 ps).
+# One clock at 360 MHz (2,778 ps), for the top and for each unit laid out on
+# its own.
 #
 # The block sits inside the PHY beside the controller and the slice logic,
-# whose flops hang on the same clock tree. The port delays therefore refer to
-# the clock at one flop of the block's own tree (the first bit of the APB read
-# data register), so that once the tree is built they follow its insertion
-# delay at every corner, as the neighbours' flops would.
+# whose flops hang on the same clock tree, and a unit laid out alone sits
+# beside the other units in the same way. The port delays therefore refer to
+# the clock at one flop of the design's own tree, so that once the tree is
+# built they follow its insertion delay at every corner, as the neighbours'
+# flops would.
 set clk_name clk
-set clk_period 2777
+set clk_period 2778
+
+# A port between two units gets 1,000 ps of the period on its far side (the
+# neighbour's clock-to-output and logic, or its logic and setup), which leaves
+# the near side about 1.7 ns and the wires between the units the rest. The
+# minimum of 50 ps is a fast-corner clock-to-output with no logic, so hold is
+# checked as if the neighbour's flop drove or captured the port directly.
 set in_max 1000
 set in_min 50
 set out_max 1000
@@ -18,7 +26,18 @@ create_clock -name $clk_name -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks $clk_name]
 set_clock_uncertainty -hold 20 [get_clocks $clk_name]
 
-set reference [lindex [get_pins -of_objects [get_cells -regexp {u_regs\.prdata\[0\].*}] -filter "name == CLK"] 0]
+# reference flop: the first bit of the APB read data register in the top,
+# otherwise the first flop by name
+set reference [lindex [get_pins -of_objects [get_cells -quiet -regexp {u_regs\.prdata\[0\].*}] -filter "name == CLK"] 0]
+if { [llength $reference] == 0 } {
+  set names {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    lappend names [get_full_name $pin]
+  }
+  if { [llength $names] > 0 } {
+    set reference [get_pins [lindex [lsort $names] 0]]
+  }
+}
 if { [llength $reference] == 0 } {
   error "no reference flop for the port delays"
 }

@@ -27,10 +27,12 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# paths named in the known issues
-foreach corner $::env(CORNERS) {
-  puts "== path phyupd_ack $corner max"
-  report_checks -path_delay max -scenes $corner -from [get_ports phyupd_ack] -format full
+# paths named in the known issues, in the designs that hold them
+if { [llength [get_ports -quiet phyupd_ack]] > 0 } {
+  foreach corner $::env(CORNERS) {
+    puts "== path phyupd_ack $corner max"
+    report_checks -path_delay max -scenes $corner -from [get_ports phyupd_ack] -format full
+  }
 }
 
 # Synthesis moves the read pointer into the entry array's read port as a
@@ -43,7 +45,11 @@ foreach pointer [get_cells -hierarchical -filter "ref_name =~ DFF*" *u_ledger*re
     lappend head [get_cells -of_objects $load]
   }
 }
+set ledger [get_cells -quiet -hierarchical -filter "ref_name =~ DFF*" *u_ledger*]
 foreach corner $::env(CORNERS) {
+  if { [llength $ledger] == 0 } {
+    break
+  }
   puts "== path ledger_head $corner max"
   if { [llength $head] == 0 } {
     puts "no ledger head register found"
