@@ -53,17 +53,23 @@ These mutants are deliberate test bugs, applied to a copy of the tree.
 Features not built
 ------------------
 
-* ``make pnr`` has not been run to the end. The layout build (one rank of
-  four groups of four bits, 132,385 instances after global routing and 8
-  macros) was taken through clock-tree synthesis and global routing. The
-  detailed router runs out of memory in its first iteration. With eight
-  threads it reached 22 GB on a 23 GB machine and was stopped by the kernel.
-  With two threads it held 8.9 GB a few minutes into that iteration and was
-  still growing, so its memory follows the routed design and not the thread
-  count. A build of two groups (96,667 cells) was synthesized but not laid
-  out, because it is only a quarter smaller. Routed timing, the router's DRC
-  count and the check that every net is routed (syn/check_pnr.sh) are
-  therefore not measured. This is the third attempt at the layout.
+* ``make pnr`` lays out the eight units one at a time, each at the layout
+  size (one rank of four groups of four bits) from the one configuration and
+  constraint file. Only gly_cmp (18,939 cells, no macro) has been laid out so
+  far, and its detailed routing had not finished when these figures were
+  taken. It met setup and hold at the slow corner through clock-tree synthesis
+  and global routing (+174 ps setup after global routing, no hold violation).
+  gly_cmd (14,857 cells) and gly_upd (10,656 cells, with the stored error
+  classes) were synthesized but not laid out, and gly_regs, gly_seq, gly_eye,
+  gly_lvl and gly_trk were not run. Routed timing at both corners, the
+  router's DRC count and the check that every net is routed
+  (syn/check_pnr.sh) are therefore measured for no unit. A unit of about
+  19,000 cells takes over an hour and 6 GB in the detailed router on this
+  machine, most of it in pin access.
+* A unit has 3,900 to 5,200 port bits, most of them the configuration and
+  code interfaces. Its pins are packed one track apart and its core is sized
+  at 30 % utilization for their perimeter, so its global routing uses about
+  11 % of the resources.
 * The read loop starts afresh at every start of tracking. Over settle's eight
   quiet rounds a lane's drift rate is too rough to extrapolate. Seeded into
   tracking it made ``track_fair`` and ``track_settle_write`` fail, and used
@@ -86,15 +92,17 @@ Missed targets
   over on its centre lags by the drift of one grant interval at the first
   window, and a window moves a code by at most two steps. This is the third
   attempt at the figure.
-* Clock: the default build meets 2.78 ns at the floorplan stage only. The
-  layout build meets setup and hold at both corners after clock-tree
-  synthesis (setup +271 ps, hold +19 ps). After global routing its setup slack
-  is +218 ps, but two endpoints miss hold at the fast corner by up to 2.6 ps,
-  on the data inputs of an oscillator baseline memory macro, whose hold time
-  is 50 ps. Routed timing has not been measured.
-* The synthesis and layout figures were taken on the design before the last
-  changes to the shadow-port priority of the update unit and to the end of an
-  aborted settle.
+* Clock: the default build meets 2.78 ns at the floorplan stage only, and no
+  unit has routed timing yet. The earlier layout of the whole top at the
+  layout size met setup and hold after clock-tree synthesis, and after global
+  routing missed hold by up to 2.6 ps at two inputs of an oscillator baseline
+  memory macro at the fast corner. A unit laid out alone is timed with 1,000
+  ps of each period given to the neighbour at every port, so a path that
+  crosses units is not timed as a whole.
+* The synthesis figures of the default build were taken on the design before
+  the last changes to the shadow-port priority of the update unit and to the
+  end of an aborted settle. The unit figures come from the current design,
+  and those of gly_upd from its version with stored error classes.
 
 Weaknesses
 ----------
