@@ -55,17 +55,20 @@ Features not built
 
 * ``make pnr`` lays out the eight units one at a time, each at the layout
   size (one rank of four groups of four bits) from the one configuration and
-  constraint file. Only gly_cmp (18,939 cells, no macro) has been laid out so
-  far, and its detailed routing had not finished when these figures were
-  taken. It met setup and hold at the slow corner through clock-tree synthesis
-  and global routing (+174 ps setup after global routing, no hold violation).
-  gly_cmd (14,857 cells) and gly_upd (10,656 cells, with the stored error
-  classes) were synthesized but not laid out, and gly_regs, gly_seq, gly_eye,
-  gly_lvl and gly_trk were not run. Routed timing at both corners, the
-  router's DRC count and the check that every net is routed
-  (syn/check_pnr.sh) are therefore measured for no unit. A unit of about
-  19,000 cells takes over an hour and 6 GB in the detailed router on this
-  machine, most of it in pin access.
+  constraint file. Only gly_cmp (18,939 cells, no macro) has been laid out
+  so far. It met setup and hold at the slow corner through clock-tree
+  synthesis and global routing (+174 ps setup after global routing, no hold
+  violation). Its detailed routing was stopped in the second iteration for
+  lack of time, after the first had left 4,521 violations in 43 minutes with
+  a peak of 7.0 GB. gly_cmd (14,857 cells) and gly_upd (10,656 cells, with the
+  stored error classes) were synthesized but not laid out, and gly_regs,
+  gly_seq, gly_eye, gly_lvl and gly_trk were not run. Routed timing at both
+  corners, the router's DRC count and the check that every net is routed
+  (syn/check_pnr.sh) are therefore measured for no unit, and the
+  ``phyupd_ack`` and ledger-head paths have not been timed in a placed unit.
+  On this machine, shared with other jobs, a unit of about 19,000 cells spent
+  40 minutes in global routing, most of it in pin access, and 24 minutes in
+  pin access again before the detailed router started.
 * A unit has 3,900 to 5,200 port bits, most of them the configuration and
   code interfaces. Its pins are packed one track apart and its core is sized
   at 30 % utilization for their perimeter, so its global routing uses about
