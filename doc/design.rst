@@ -50,7 +50,8 @@ gly_cfg_if      regs to all            every configuration field, start, abort
                                        and apply pulses
 gly_evt_if      all to regs            status, events, result and map writes,
                                        latency result, captured MRR values
-gly_code_if     upd to all             active arrays, dirty flags
+gly_code_if     upd to all             active arrays, dirty flags, command
+                                       hold
 gly_shw_if      engines to upd         one (rank, group) shadow write per
                                        handshake, per-lane mask, signed value,
                                        step limit
@@ -97,7 +98,8 @@ covers a shadow write that has been accepted but is not yet in the dirty
 flags. A master therefore checks ``dirty_any`` after every ``done`` and asks
 again while it is 1. ``withdraw`` is held by ``gly_seq`` during cleanup. While
 it is 1 no request is raised, and one that is not acknowledged is dropped,
-including the request of a pending ``CTRL.APPLY``.
+including the request of a pending ``CTRL.APPLY``. The command hold falls
+with a withdrawn request, so the commands of cleanup can go out.
 
 The step port (``gly_step_if``) is the same for both engines. The sequencer
 pulses ``start`` with the step kind and rank. Then, while the engine is not
@@ -228,6 +230,10 @@ follows.
 * Command issue: the next command and the next PRBS15 burst are prepared one
   cycle ahead, so a command can be accepted every cycle. The precharge of a
   stop waits on the registered ledger count, not on the retire in flight.
+  The command hold of ``gly_upd`` is a register that rises one cycle before
+  a training or firmware request and stays up with it. The issue stage loads
+  no new command and no stop precharge while it is 1, because a command that
+  it loads is presented in the next cycle.
 * Eye sweep: every lane has its own run tracker and scan stepper, and the
   per-group join, minimum and Vref choice take a pipeline stage each. The
   eye-map words that a late join makes stale are written again after the last

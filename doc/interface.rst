@@ -286,8 +286,16 @@ Rules seen at the ports:
   been 0 for one cycle.
 * No injected command is accepted while ``phyupd_ack`` is 1. A command that the
   block presented before the request stays presented through the window.
-* In training, the block presents no new command while it waits for a window,
-  and all its reads have retired before it raises the request.
+* While ``phyupd_req`` is 1 with ``phyupd_type`` 0 or 2, the block presents
+  no new command, also when a firmware request of ``CTRL.APPLY`` meets a
+  program or tracking. A new command is one presented after a cycle with
+  ``cmd_valid`` at 0 or after an acceptance. The commands held back follow
+  after the request has fallen. While a tracking window (type 1) is requested
+  the block may present new commands. A request that is never granted holds
+  the commands of a step until its timeout, whose cleanup withdraws the
+  request.
+* In training, all reads of the block have retired before it raises the
+  request.
 * Each (rank, group) is applied at most once per window. A code whose shadow
   value is a tracking target moves at most two fine steps toward it in a
   window, whatever the window's ``phyupd_type``.

@@ -7,6 +7,7 @@ module gly_cmd_issue
   input  logic                                  rst_n,
   input  logic                                  busy,
   input  logic                                  stopping,
+  input  logic                                  hold,
   input  logic                                  empty_job,
   input  logic                                  next_valid,
   input  cmd_slot_t                             next_slot,
@@ -66,7 +67,7 @@ module gly_cmd_issue
   assign accept = cmd_valid && cmd_ready;
   assign wait_zero = out_command.wait_clks == '0;
   assign slot_free = cmd_valid ? (cmd_ready && wait_zero) : (gap <= CMD_WAIT_W'(1));
-  assign next_go = next_valid && !next_slot.pause && slot_free && !stopping &&
+  assign next_go = next_valid && !next_slot.pause && slot_free && !stopping && !hold &&
       (ledger_room || !next_slot.command.read);
   assign pause_take = next_valid && next_slot.pause && slot_free && !stopping;
   assign next_take = next_go || pause_take;
@@ -109,7 +110,7 @@ module gly_cmd_issue
       empty_job;
   // The closing PRE of a stop waits like the next entry would, and also until
   // every read has retired, because cleanup compares before it closes the row.
-  assign stop_pre = stopping && !job_end && slot_free && ledger_empty && row_open_next;
+  assign stop_pre = stopping && !job_end && slot_free && ledger_empty && row_open_next && !hold;
   assign stop_end = stopping && !job_end && (!cmd_valid || cmd_ready) && !row_open_next;
   assign done = busy && (job_end || stop_end);
 

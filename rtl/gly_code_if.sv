@@ -20,7 +20,10 @@ interface gly_code_if #(
   // some shadow code differs from its active code
   logic dirty_any;
 
-  modport upd(output rd, wr, re, wdqs, vref, dirty_any);
-  modport user(input rd, wr, re, wdqs, vref, dirty_any);
+  // no new command may be presented
+  logic hold;
+
+  modport upd(output rd, wr, re, wdqs, vref, dirty_any, hold);
+  modport user(input rd, wr, re, wdqs, vref, dirty_any, hold);
 
 endinterface

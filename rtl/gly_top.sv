@@ -181,6 +181,7 @@ module gly_top
     .clk(clk),
     .rst_n(rst_n),
     .cfg(cfg.unit),
+    .code(code.user),
     .job_seq(job_seq.cmd),
     .job_trk(job_trk.cmd),
     .ldg(ldg.cmd),

@@ -195,6 +195,9 @@ module gly_upd
   logic ack_drop_q;
   logic apply_pending_q;
   logic apply_done_q;
+  logic hold_q;
+  logic hold_next;
+  logic raise;
 
   logic want;
   upd_type_e want_type;
@@ -384,6 +387,20 @@ module gly_upd
 
   assign granted_cycle = req_q && phyupd_ack && want;
 
+  // command hold
+  // A training or firmware request rises only in the clock after the hold,
+  // because the issue stage loads a new command one clock before it is
+  // presented. The hold stays up while such a request does.
+  assign raise = want && dirty_settled_any && !phyupd_ack
+      && (want_type == UPD_TRACKING || hold_q);
+  assign hold_next = want && (req_q ? type_q != UPD_TRACKING
+      : state_q == ST_IDLE && dirty_settled_any && !phyupd_ack && want_type != UPD_TRACKING);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hold_q <= 1'b0;
+    else hold_q <= hold_next;
+  end
+
   gly_upd_pick #(
       .SLOTS  (SLOTS),
       .CLASS_W(CLASS_W)
@@ -429,7 +446,7 @@ module gly_upd
 
       unique case (state_q)
         ST_IDLE: begin
-          if (want && dirty_settled_any && !phyupd_ack) begin
+          if (raise) begin
             state_q <= ST_REQUEST;
             req_q <= 1'b1;
             type_q <= want_type;
@@ -568,6 +585,7 @@ module gly_upd
       end
     end
     code.dirty_any = dirty_any;
+    code.hold = hold_q;
   end
 
   // the request is low from the first cycle of reset

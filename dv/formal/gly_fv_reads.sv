@@ -48,6 +48,9 @@ module gly_fv_reads
     input logic [2:0] lat_phase,
     input logic       lat_finish,
 
+    // update window hold, free
+    input logic hold,
+
     // controller and slices
     input logic                         cmd_ready,
     input logic [ LANES-1:0][BEATS-1:0] rd_dq,
@@ -88,6 +91,12 @@ module gly_fv_reads
   gly_job_if job[MASTERS] ();
   gly_ldg_if ldg ();
   gly_lat_if lat ();
+  gly_code_if #(
+      .RANKS(RANKS),
+      .GROUPS(GROUPS),
+      .GROUP_BITS(GROUP_BITS),
+      .FINE_W(FINE_W)
+  ) code ();
 
   logic [MASTERS-1:0] job_ready;
   logic cmd_valid;
@@ -126,6 +135,8 @@ module gly_fv_reads
     assign job_ready[m] = job[m].ready;
   end
 
+  assign code.hold = hold;
+
   assign lat.clear  = lat_clear;
   assign lat.phase  = lat_phase;
   assign lat.finish = lat_finish;
@@ -140,6 +151,7 @@ module gly_fv_reads
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
+      .code(code),
       .job_seq(job[0]),
       .job_trk(job[1]),
       .ldg(ldg),

@@ -7,7 +7,7 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang gly_pkg.sv gly_cfg_if.sv gly_cres_if.sv gly_evt_if.sv gly_job_if.sv gly_ldg_if.sv gly_lat_if.sv gly_popcount16.sv gly_cmd_ledger.sv gly_cmd_wdata.sv gly_cmd_gen.sv gly_cmd_issue.sv gly_cmd.sv gly_cmp_replay.sv gly_cmp_lat.sv gly_cmp.sv gly_fv_reads.sv --top gly_fv_reads
+read_slang gly_pkg.sv gly_cfg_if.sv gly_cres_if.sv gly_evt_if.sv gly_job_if.sv gly_ldg_if.sv gly_code_if.sv gly_lat_if.sv gly_popcount16.sv gly_cmd_ledger.sv gly_cmd_wdata.sv gly_cmd_gen.sv gly_cmd_issue.sv gly_cmd.sv gly_cmp_replay.sv gly_cmp_lat.sv gly_cmp.sv gly_fv_reads.sv --top gly_fv_reads
 prep -top gly_fv_reads
 
 [files]
@@ -17,6 +17,7 @@ prep -top gly_fv_reads
 ../../rtl/gly_evt_if.sv
 ../../rtl/gly_job_if.sv
 ../../rtl/gly_ldg_if.sv
+../../rtl/gly_code_if.sv
 ../../rtl/gly_lat_if.sv
 ../../rtl/gly_popcount16.sv
 ../../rtl/gly_cmd_ledger.sv

@@ -3,7 +3,7 @@ BUILD ?= $(ROOT)/build/cmd
 RTL ?= $(ROOT)/rtl
 
 SOURCES := $(RTL)/gly_pkg.sv $(RTL)/gly_cfg_if.sv $(RTL)/gly_job_if.sv $(RTL)/gly_ldg_if.sv \
-	$(RTL)/gly_cmd_ledger.sv $(RTL)/gly_cmd_wdata.sv $(RTL)/gly_cmd_gen.sv \
+	$(RTL)/gly_code_if.sv $(RTL)/gly_cmd_ledger.sv $(RTL)/gly_cmd_wdata.sv $(RTL)/gly_cmd_gen.sv \
 	$(RTL)/gly_cmd_issue.sv $(RTL)/gly_cmd.sv tb_gly_cmd.sv
 
 # builds: RANKS GROUPS GROUP_BITS LEDGER_DEPTH SEED

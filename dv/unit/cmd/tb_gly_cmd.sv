@@ -65,6 +65,12 @@ module tb_gly_cmd;
   gly_job_if job_seq ();
   gly_job_if job_trk ();
   gly_ldg_if ldg ();
+  gly_code_if #(
+    .RANKS(RANKS),
+    .GROUPS(GROUPS),
+    .GROUP_BITS(GROUP_BITS),
+    .FINE_W(FINE_W)
+  ) code ();
 
   logic cmd_valid;
   logic cmd_ready = 1'b0;
@@ -87,6 +93,7 @@ module tb_gly_cmd;
     .clk(clk),
     .rst_n(rst_n),
     .cfg(cfg.unit),
+    .code(code.user),
     .job_seq(job_seq.cmd),
     .job_trk(job_trk.cmd),
     .ldg(ldg.cmd),
@@ -101,6 +108,9 @@ module tb_gly_cmd;
     .cmd_mr_data(cmd_mr_data),
     .cmd_wdata(cmd_wdata)
   );
+
+  // no update window in this bench
+  assign code.hold = 1'b0;
 
   // the compare unit retires the head exactly at its due clock plus the lag
   assign ldg.pop = ldg.head_valid && (ldg.now == ldg.head.due_clk + CLK_W'(RETIRE_LAG));

@@ -226,6 +226,7 @@ module gly_upd_bench
   int last_accept;
   int last_grant;
   bit prev_req;
+  bit prev_hold;
   bit prev_ack;
   bit prev_want;
   bit prev_master_req;
@@ -469,6 +470,7 @@ module gly_upd_bench
       prev_rst_n = 0;
       model_reset();
       prev_req = 0;
+      prev_hold = 0;
       prev_ack = ack;
       prev_want = 0;
       prev_master_req = 0;
@@ -593,6 +595,12 @@ module gly_upd_bench
       else if (!prev_ack) withdrawals++;
     end
 
+    // the command port sees the hold one clock ahead of the request
+    if (req && req_type != 2'd1 && !prev_hold) begin
+      fail($sformatf("phyupd_type %0d requested without the command hold a clock before",
+                     req_type));
+    end
+
     if (req && !prev_req) begin
       int expected_type = prev_master_req ? 0 : (prev_master_tracking ? 1 : 2);
       if (!ack_low_seen) fail("request raised before the acknowledge was low for a cycle");
@@ -709,6 +717,7 @@ module gly_upd_bench
     seen_settled = settled && !req && !ack;
 
     prev_req = req;
+    prev_hold = code.hold;
     prev_ack = ack;
     prev_want = want_now;
     prev_master_req = master_req;
