@@ -226,6 +226,15 @@ Weaknesses
 * A firmware window requested by ``CTRL.APPLY`` stays requested until the
   controller grants it, and the cleanup of a program started meanwhile cannot
   withdraw it.
+* Found by reasoning and not run: while a firmware request of
+  ``CTRL.APPLY`` waits for its grant, tracking presents no command, so a
+  tracking stop that must close a row waits for the grant as well. Tracking
+  has no step timeout, so a controller that never grants keeps such a stop
+  from ending.
+* The command unit testbench ties the command hold low. The hold is checked
+  at its source by the update unit testbench (it leads every training and
+  firmware request by a clock) and at the command port by
+  ``gly_chk_handshake`` in the top-level tests.
 * The window type is taken when the request rises, so codes written while a
   firmware request is open are applied in a window of ``phyupd_type`` 2.
 * The controller model programs no row active time (tRAS) and no read to
