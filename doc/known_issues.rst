@@ -40,15 +40,15 @@ Failing tests
   started within one step of the channel's centre. Every code ends within one
   step of the centre at hand-off, but the test allows a code that starts that
   close to move by one step at most.
-* ``apply_withdraw`` fails: the firmware request of ``CTRL.APPLY`` stays up
-  (``phyupd_type`` 2) while the program started after it issues commands, and
-  ``gly_chk_handshake`` fails every new command presented while a
-  non-tracking window is requested (16 failures). The block does not hold off
-  a program's commands, nor a firmware request, when one meets the other. In
-  the abort round the request fell 1 clock after the step end and the code
-  was applied at the next window. The timeout round then waited for the end
-  of the table step instead of the timed-out step; the test was corrected
-  and has not been run since.
+* ``apply_withdraw`` fails with 2 errors and no failure of
+  ``gly_chk_handshake``. The firmware request is withdrawn 1 clock after the
+  aborted step ends and 1 clock after the timed-out one, and it is raised
+  again after each cleanup as the test expects. ``gly_chk_order`` fails both
+  raises ("firmware window requested without CTRL.APPLY"), because it clears
+  its record of ``CTRL.APPLY`` at ``CTRL.START``. The end-of-test check that
+  some command was held by backpressure also fails, because the program's
+  commands are now held back by the firmware request and none reaches the
+  controller.
 * ``track_apply_limit`` fails: tracking issues its reads while the firmware
   request that was open when tracking started waits for its grant, which
   ``gly_chk_handshake`` fails for the reason given for ``apply_withdraw`` (7
