@@ -49,12 +49,13 @@ Failing tests
   some command was held by backpressure also fails, because the program's
   commands are now held back by the firmware request and none reaches the
   controller.
-* ``track_apply_limit`` fails: tracking issues its reads while the firmware
-  request that was open when tracking started waits for its grant, which
-  ``gly_chk_handshake`` fails for the reason given for ``apply_withdraw`` (7
-  failures). The test's own checks pass: in the firmware window 160 read
-  codes moved, 151 of them by two steps and none by more, with 33 tracking
-  targets and 152 channel centres more than two steps away at the grant.
+* ``track_apply_limit`` fails with 1 error and no failure of
+  ``gly_chk_handshake``: ``gly_chk_order`` fails a firmware request raised
+  at clock 180,480 ("firmware window requested without CTRL.APPLY"), which
+  has not been traced yet. The test's own checks pass: in the firmware window
+  155 read codes moved, 115 of them by two steps and none by more, with 28
+  tracking targets and 151 channel centres more than two steps away at the
+  grant.
 * ``abort_exit`` fails: an ABORT in the exit range of a leveling, gate,
   read-eye or write-eye step, after the step's final codes have been
   applied, ends the step with ``ABORTED`` but leaves those final codes in
