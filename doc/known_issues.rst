@@ -51,8 +51,10 @@ Failing tests
   controller.
 * ``track_apply_limit`` fails with 1 error and no failure of
   ``gly_chk_handshake``: ``gly_chk_order`` fails a firmware request raised
-  at clock 180,480 ("firmware window requested without CTRL.APPLY"), which
-  has not been traced yet. The test's own checks pass: in the firmware window
+  at clock 180,480 ("firmware window requested without CTRL.APPLY"), after
+  the last stop of tracking and 181 clocks before the run ends. The likely
+  cause is the one given for ``apply_withdraw``, with the ``CTRL.APPLY`` of
+  the test still pending, but it has not been traced. The test's own checks pass: in the firmware window
   155 read codes moved, 115 of them by two steps and none by more, with 28
   tracking targets and 151 channel centres more than two steps away at the
   grant.
