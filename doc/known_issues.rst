@@ -58,6 +58,11 @@ Failing tests
   155 read codes moved, 115 of them by two steps and none by more, with 28
   tracking targets and 151 channel centres more than two steps away at the
   grant.
+* ``stop_precharge`` fails: ``gly_chk_order`` reports four cleanups (ranks 0
+  and 1, entry 1) that send an MR command (MR 0, bank 5) where it expects
+  nothing more. The test's own checks pass (13 stops, 13 precharges checked,
+  0 misses). It has not been run on the design without the command hold, so
+  whether the hold causes it is not known.
 * ``abort_exit`` fails: an ABORT in the exit range of a leveling, gate,
   read-eye or write-eye step, after the step's final codes have been
   applied, ends the step with ``ABORTED`` but leaves those final codes in
