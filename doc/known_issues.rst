@@ -40,21 +40,29 @@ Failing tests
   started within one step of the channel's centre. Every code ends within one
   step of the centre at hand-off, but the test allows a code that starts that
   close to move by one step at most.
-* ``apply_withdraw`` fails: the firmware request of ``CTRL.APPLY`` stays up
-  (``phyupd_type`` 2) while the program started after it issues commands, and
-  ``gly_chk_handshake`` fails every new command presented while a
-  non-tracking window is requested (16 failures). The block does not hold off
-  a program's commands, nor a firmware request, when one meets the other. In
-  the abort round the request fell 1 clock after the step end and the code
-  was applied at the next window. The timeout round then waited for the end
-  of the table step instead of the timed-out step; the test was corrected
-  and has not been run since.
-* ``track_apply_limit`` fails: tracking issues its reads while the firmware
-  request that was open when tracking started waits for its grant, which
-  ``gly_chk_handshake`` fails for the reason given for ``apply_withdraw`` (7
-  failures). The test's own checks pass: in the firmware window 160 read
-  codes moved, 151 of them by two steps and none by more, with 33 tracking
-  targets and 152 channel centres more than two steps away at the grant.
+* ``apply_withdraw`` fails with 2 errors and no failure of
+  ``gly_chk_handshake``. The firmware request is withdrawn 1 clock after the
+  aborted step ends and 1 clock after the timed-out one, and it is raised
+  again after each cleanup as the test expects. ``gly_chk_order`` fails both
+  raises ("firmware window requested without CTRL.APPLY"), because it clears
+  its record of ``CTRL.APPLY`` at ``CTRL.START``. The end-of-test check that
+  some command was held by backpressure also fails, because the program's
+  commands are now held back by the firmware request and none reaches the
+  controller.
+* ``track_apply_limit`` fails with 1 error and no failure of
+  ``gly_chk_handshake``: ``gly_chk_order`` fails a firmware request raised
+  at clock 180,480 ("firmware window requested without CTRL.APPLY"), after
+  the last stop of tracking and 181 clocks before the run ends. The likely
+  cause is the one given for ``apply_withdraw``, with the ``CTRL.APPLY`` of
+  the test still pending, but it has not been traced. The test's own checks pass: in the firmware window
+  155 read codes moved, 115 of them by two steps and none by more, with 28
+  tracking targets and 151 channel centres more than two steps away at the
+  grant.
+* ``stop_precharge`` fails: ``gly_chk_order`` reports four cleanups (ranks 0
+  and 1, entry 1) that send an MR command (MR 0, bank 5) where it expects
+  nothing more. The test's own checks pass (13 stops, 13 precharges checked,
+  0 misses). It has not been run on the design without the command hold, so
+  whether the hold causes it is not known.
 * ``abort_exit`` fails: an ABORT in the exit range of a leveling, gate,
   read-eye or write-eye step, after the step's final codes have been
   applied, ends the step with ``ABORTED`` but leaves those final codes in
@@ -242,6 +250,15 @@ Weaknesses
 * A firmware window requested by ``CTRL.APPLY`` stays requested until the
   controller grants it, and the cleanup of a program started meanwhile cannot
   withdraw it.
+* Found by reasoning and not run: while a firmware request of
+  ``CTRL.APPLY`` waits for its grant, tracking presents no command, so a
+  tracking stop that must close a row waits for the grant as well. Tracking
+  has no step timeout, so a controller that never grants keeps such a stop
+  from ending.
+* The command unit testbench ties the command hold low. The hold is checked
+  at its source by the update unit testbench (it leads every training and
+  firmware request by a clock) and at the command port by
+  ``gly_chk_handshake`` in the top-level tests.
 * The window type is taken when the request rises, so codes written while a
   firmware request is open are applied in a window of ``phyupd_type`` 2.
 * The controller model programs no row active time (tRAS) and no read to
