@@ -106,7 +106,8 @@ busy, it pulses ``pos_req``, and the engine answers with one pulse: either
 have been accepted, or ``done`` with the step status. The engine reads the
 results of the job directly from ``gly_cres_if`` and stays busy until it has
 used them. ``abort`` makes the engine write its snapshot back and pulse
-``done``.
+``done``. The sequencer sends it only to an engine that has not yet pulsed
+``done``, so a step that is stopped after its body keeps its final codes.
 
 The sequencer ends a job once the command unit has pulsed ``done`` and the
 compare unit reports ``idle``. The busy and idle answers of the other units

@@ -948,7 +948,24 @@ the application cycle in progress), stops issuing after the command already
 presented is accepted, waits until every read has been compared, closes a row
 that the step opened, runs the step's exit range, and writes the swept codes
 back to their values at the step's start as a pending update, applied at the
-next window. The program then stops and ``STATUS.BUSY`` falls.
+next window. An exit range that was stopped part way is run again from its
+first entry, and one that has run to its end is not run again. The program
+then stops and ``STATUS.BUSY`` falls.
+
+The write-back applies only while the step's body runs. The body of a
+leveling, gate, read-eye or write-eye step ends in the clock in which the step
+reports its status, which follows the shadow writes of its final codes (and,
+for an eye step, the writes of its result and eye-map words) and comes before
+the request of the window that applies those codes. A step that ends with
+``ABORTED`` or ``TIMEOUT`` in that clock or later keeps its final codes and
+its results. The window of the final codes is ended as described above, so
+the codes that it has applied stay and the others stay pending until the next
+window, and cleanup runs the exit range by the rule above. An abort or a
+timeout during the write eye's oscillator measurement lets that measurement
+run to its end, and the rank keeps the baseline it gives. The latency step
+writes the read codes back to their values at its start as the last part of
+its body, and cleanup repeats that write-back if it has not completed, so its
+read codes always return to those values.
 
 The PRE that closes a row left open by a stopped job keeps the spacing of the
 command table, because firmware uses ``WAIT`` for DRAM timing that the

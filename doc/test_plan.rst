@@ -683,7 +683,12 @@ Settle, hand-off and abort
        order checker checks that cleanup issues nothing but the precharge of
        an open row and the whole exit range. The specification gives
        ``FAIL_INFO`` no value for an aborted program step, so it is not
-       checked here.
+       checked here. In ``abort_exit`` the leveling, gate and eye steps have
+       ended their body, so instead of the restore every code after cleanup
+       and after the next window equals the code seen at the ports just
+       before the write, ``STATUS.DIRTY`` is clear, the step has moved at
+       least one code from its start, and every lane result of an eye step
+       is failed or centred on the lane's kept code.
 
 Restart, abort and meeting requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -732,7 +737,9 @@ open while ``STATUS.TRACKING`` is 0.
        starts for 2,000 clocks, also after ``TRK_EN`` is set with no tracking
        since the ``START``. ``STATUS.DIRTY`` while settle codes are pending,
        and after the next (firmware) window every read and write code equals
-       the last shadow write of the tracking unit, the other codes unchanged.
+       the last shadow write of the tracking unit since the program's last
+       step ended (or its code at that step end, when there is none), the
+       other codes unchanged.
        The restart after the second abort hands over and tracks within the
        target for 24,000 clocks.
    * - ``abort_settle_traffic``

@@ -636,12 +636,56 @@
     endcase
   endfunction
 
+  // every code at the ports equal to the one taken before the ABORT
+  function automatic int handoff_kept_misses(string what, handoff_codes_t trained,
+                                             handoff_codes_t applied);
+    int misses;
+    misses = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        handoff_expect_code(what, "read lane", r, l, 0, 0, trained.rd[r][l], applied.rd[r][l], misses);
+        handoff_expect_code(what, "write lane", r, l, 0, 0, trained.wr[r][l], applied.wr[r][l], misses);
+      end
+      for (int g = 0; g < GROUPS; g++) begin
+        handoff_expect_code(what, "receive-enable group", r, g, 0, 0, trained.re[r][g],
+                            applied.re[r][g], misses);
+        handoff_expect_code(what, "write DQS group", r, g, 0, 0, trained.wdqs[r][g],
+                            applied.wdqs[r][g], misses);
+        handoff_expect_code(what, "Vref group", r, g, 0, 0, trained.vref[r][g], applied.vref[r][g],
+                            misses);
+      end
+    end
+    return misses;
+  endfunction
+
+  // lane results of an eye step written, and a centred lane at its trained code
+  task automatic abort_result_misses(string what, int rank, step_type_e kind,
+                                     handoff_codes_t trained, output int misses);
+    int left;
+    int right;
+    int centre;
+    int status;
+    int code;
+    misses = 0;
+    for (int l = 0; l < LANES; l++) begin
+      ver_result(rank, (kind == STEP_WRITE_EYE) ? 1 : 0, l, left, right, centre, status);
+      code = (kind == STEP_WRITE_EYE) ? trained.wr[rank][l] : trained.rd[rank][l];
+      if (status == gly_ref_pkg::RES_FAILED) continue;
+      if (status == gly_ref_pkg::RES_CENTRED && centre == code) continue;
+      misses++;
+      if (misses <= 8)
+        tb_error($sformatf("%s: lane %0d result status %0d centre %0d, code %0d kept", what, l,
+                           status, centre, code));
+    end
+  endtask
+
   // one ABORT of one step on one rank, with its outcome and restore
   task automatic abort_case(string name, int where, int rank, step_type_e kind, gly_rng pick,
                             inout abort_tally_t tally);
     handoff_codes_t start;
     handoff_codes_t cleaned;
     handoff_codes_t applied;
+    handoff_codes_t trained;
     longint unsigned abort_cycle;
     longint unsigned idle_cycle;
     longint unsigned step_start;
@@ -652,7 +696,10 @@
     int pending;
     int misses;
     int aborts;
+    int trained_moves;
+    int result_misses;
     bit marked;
+    bit body_ended;
 
     what = $sformatf("%s rank %0d step %0d", name, rank, kind);
     for (int p = 0; p < VREF_POINTS; p++) vref_points[p] = 7'(58 + 6 * p);
@@ -700,6 +747,9 @@
     endcase
     if (!dut.evt.busy || int'(dut.evt.cur_step) != int'(kind))
       tb_error($sformatf("%s: step not running at the %s ABORT", what, abort_point_name(where)));
+    body_ended = where == ABORT_EXIT &&
+        kind inside {STEP_WLVL, STEP_GATE, STEP_READ_EYE, STEP_WRITE_EYE};
+    handoff_take(trained);
     ver_abort(abort_cycle);
 
     // cleanup within its bound, polled through STATUS
@@ -735,17 +785,38 @@
     if (ver_row_open[rank]) tb_error($sformatf("%s: rank %0d row left open", what, rank));
     if (phyupd_req) tb_error($sformatf("%s: phyupd_req up after the program stopped", what));
 
-    // swept codes come back at the next window, and not before
-    pending = handoff_moved(start, cleaned);
-    if (kind != STEP_TABLE && pending > 0 && !word[2])
-      tb_error($sformatf("%s: STATUS 0x%08h, DIRTY clear with the restore pending", what, word));
-    ver_apply();
-    handoff_take(applied);
-    misses = handoff_restore_misses(what, rank, kind, start, cleaned, applied);
+    // after the body the trained codes and results stay, before it the swept codes come back
+    if (body_ended) begin
+      pending = handoff_moved(trained, cleaned);
+      trained_moves = handoff_moved(start, trained);
+      if (pending > 0 || word[2])
+        tb_error($sformatf("%s: STATUS 0x%08h, %0d codes moved by the cleanup after the body", what,
+                           word, pending));
+      if (trained_moves == 0)
+        tb_error($sformatf("%s: no code moved by the step before the ABORT", what));
+      ver_apply();
+      handoff_take(applied);
+      misses = handoff_kept_misses(what, trained, applied);
+      if (kind inside {STEP_READ_EYE, STEP_WRITE_EYE}) begin
+        abort_result_misses(what, rank, kind, trained, result_misses);
+        misses += result_misses;
+      end
+    end else begin
+      pending = handoff_moved(start, cleaned);
+      if (kind != STEP_TABLE && pending > 0 && !word[2])
+        tb_error($sformatf("%s: STATUS 0x%08h, DIRTY clear with the restore pending", what, word));
+      ver_apply();
+      handoff_take(applied);
+      misses = handoff_restore_misses(what, rank, kind, start, cleaned, applied);
+    end
     ver_read(REG_STATUS, word);
-    if (word[2]) tb_error($sformatf("%s: STATUS.DIRTY still set after the restore", what));
-    $display("%s: ABORT %0d clocks into the step, idle %0d clocks later, %0d codes pending, %0d restore misses",
-             what, abort_cycle - step_start, idle_cycle - abort_cycle, pending, misses);
+    if (word[2]) tb_error($sformatf("%s: STATUS.DIRTY still set after the next window", what));
+    if (body_ended)
+      $display("%s: ABORT %0d clocks into the step, idle %0d clocks later, %0d trained codes kept, %0d misses",
+               what, abort_cycle - step_start, idle_cycle - abort_cycle, trained_moves, misses);
+    else
+      $display("%s: ABORT %0d clocks into the step, idle %0d clocks later, %0d codes pending, %0d restore misses",
+               what, abort_cycle - step_start, idle_cycle - abort_cycle, pending, misses);
     tally.cases++;
     tally.restore_misses += misses;
   endtask

@@ -361,6 +361,10 @@
     track_ctrl(ALL_RANKS, 1, 1, 1);
     run_start_cycle = cycle;
     wait (dut.evt.busy);
+
+    // The step ends of an earlier run are cleared only at the clock after the
+    // rise. Without this wait the mirror takes the codes of the START.
+    repeat (2) @(posedge clk);
     while (ver_step_end_cycles.size() < 3 * RANKS && dut.evt.busy) @(posedge clk);
     track_mirror_reset();
   endtask
@@ -585,10 +589,6 @@
     restart_program_start();
     restart_abort_settle_at({name, " reads"}, 0, 3, pick, traffic_pending, lead);
     restart_program_start();
-
-    // the step ends of the first run are cleared only at the clock after the rise
-    repeat (2) @(posedge clk);
-    while (ver_step_end_cycles.size() < 3 * RANKS && dut.evt.busy) @(posedge clk);
     restart_abort_settle_at({name, " window"}, 1, 3, pick, window_pending, clocks);
 
     // a new run hands over
