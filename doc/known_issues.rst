@@ -55,24 +55,6 @@ Failing tests
   failures). The test's own checks pass: in the firmware window 160 read
   codes moved, 151 of them by two steps and none by more, with 33 tracking
   targets and 152 channel centres more than two steps away at the grant.
-* ``abort_exit`` fails: an ABORT in the exit range of a leveling, gate,
-  read-eye or write-eye step, after the step's final codes have been
-  applied, ends the step with ``ABORTED`` but leaves those final codes in
-  place with ``STATUS.DIRTY`` clear. The specification has cleanup write the
-  swept codes back to their values at the step's start as a pending update.
-  For example, after an ABORT 15,111 clocks into the leveling step of rank 0
-  (during the ``WAIT`` of the first exit-range entry), write DQS group 0 kept
-  its trained code 111 through the next window, where 108, its code at the
-  step's start, was expected. All eight such cases on both ranks show it,
-  with 13 to 35 codes each. Either the design or the specification must
-  change.
-* ``abort_settle_traffic`` fails: the ABORT 3 clocks after a settle read
-  passes its checks, but after the ABORT in an open settle window (37 lanes
-  with settle codes pending) the next firmware window leaves 8 lanes of rank
-  0 with write codes one step from the last settle shadow write that the
-  testbench saw (for example lane 0 at 145 where 146 was written), while
-  every read code matches. Whether the design or the testbench's mirror of
-  the shadow writes is wrong has not been found.
 
 
 Features not built
