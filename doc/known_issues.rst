@@ -61,26 +61,9 @@ Failing tests
 * ``stop_precharge`` fails: ``gly_chk_order`` reports four cleanups (ranks 0
   and 1, entry 1) that send an MR command (MR 0, bank 5) where it expects
   nothing more. The test's own checks pass (13 stops, 13 precharges checked,
-  0 misses). It has not been run on the design without the command hold, so
-  whether the hold causes it is not known.
-* ``abort_exit`` fails: an ABORT in the exit range of a leveling, gate,
-  read-eye or write-eye step, after the step's final codes have been
-  applied, ends the step with ``ABORTED`` but leaves those final codes in
-  place with ``STATUS.DIRTY`` clear. The specification has cleanup write the
-  swept codes back to their values at the step's start as a pending update.
-  For example, after an ABORT 15,111 clocks into the leveling step of rank 0
-  (during the ``WAIT`` of the first exit-range entry), write DQS group 0 kept
-  its trained code 111 through the next window, where 108, its code at the
-  step's start, was expected. All eight such cases on both ranks show it,
-  with 13 to 35 codes each. Either the design or the specification must
-  change.
-* ``abort_settle_traffic`` fails: the ABORT 3 clocks after a settle read
-  passes its checks, but after the ABORT in an open settle window (37 lanes
-  with settle codes pending) the next firmware window leaves 8 lanes of rank
-  0 with write codes one step from the last settle shadow write that the
-  testbench saw (for example lane 0 at 145 where 146 was written), while
-  every read code matches. Whether the design or the testbench's mirror of
-  the shadow writes is wrong has not been found.
+  0 misses). It fails in the same way without the command hold. Whether the
+  checker's model of a table step's cleanup or the design is wrong has not
+  been found.
 
 
 Features not built
