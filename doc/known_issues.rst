@@ -13,10 +13,16 @@ Failing tests
 
 * ``track_target`` fails: under the ramp of one fine step per 4,000 clocks
   with grants every 8,000 clocks and three steps of jitter, after full
-  training of both ranks, 3 lanes exceed the limit of 3 fine steps and the
-  worst read error is 3.22 steps (write 1.58). A code handed over on its
-  centre stays the drift of one grant interval behind its target after the
-  first window, and a window moves a code by at most two steps.
+  training of both ranks, 4 lanes exceed the limit of 3 fine steps and the
+  worst read error is 3.56 steps (write 1.58). The worst read lane of rank 1
+  froze at an offset of -1.57 steps after its first saturated window and
+  that of rank 0 at -0.59. The window checker counts 106 codes, over 50
+  windows, that moved less than two steps while their true target lay more
+  than 2.75 steps away. A code handed over on its centre stays the drift of
+  one grant interval behind its target after the first window, and a window
+  moves a code by at most two steps. Before the changes to the gate settings
+  of the tests and to the update engine the same test reached 3.22 steps
+  with 3 lanes over.
 * ``track_settle`` fails: read codes are within 1.26 steps of their centres at
   hand-off and within 2.86 steps over 40,000 clocks of tracking, but after the
   first tracking window every lane is more than one step (up to 2.87) from the
@@ -27,6 +33,39 @@ Failing tests
   steps behind the centre ``TRK_PRED.LEAD`` clocks ahead after the first
   window (160 lanes), for the reason given for ``track_settle``. The tracking
   error then stays within 2.93 steps.
+* ``track_ramp_handoff`` fails: of the four ramps that start at hand-off,
+  200, 2,000, 4,000 and 7,800 clocks after a grant slot, the worst read
+  errors are 3.00, 3.44, 4.05 and 3.00 steps. The first case also finds no
+  tracking window at which to check the target's age.
+* ``track_ramp_handoff_mirror`` fails: the same ramps with the directions
+  swapped reach 4.00, 2.45, 4.05 and 2.99 steps.
+* ``track_ramp_late`` fails: ramps that start after 100,000 quiet clocks of
+  tracking reach 4.00, 3.45, 4.05 and 4.00 steps of read error at the four
+  phases, with codes that move less than two steps toward a target three
+  steps away.
+* ``track_ramp_late_mirror`` fails: the same ramps with the directions
+  swapped reach 4.00, 3.45, 4.05 and 4.00 steps.
+* ``track_traffic_gap`` fails: while the controller's traffic stops for
+  20,000 clocks the votes fall from about 300 to 8 per lane per 1,000
+  clocks, the read loop's targets stop moving, and 59 codes take one step
+  where two were due. The worst read error is 5.50 steps.
+* ``track_restart_slow`` fails: a restart of tracking under the ramp with
+  grants every 8,000 clocks hands over after 145,989 clocks, and the read
+  and write codes are then 49.5 and 124.5 steps behind. Before the stop the
+  worst read error is 3.50 steps.
+* ``track_late_grant`` fails on the tracking target (read error 3.75 steps,
+  7 lanes). Its own measure of a late grant holds: a slot granted 1,000
+  clocks late costs 0.25 steps, which come back at the next slot of the
+  grid, and a moved grid costs 0.25 steps once.
+* ``track_traffic_mix`` fails: with 80 % of the controller's reads on rank 0
+  and 20 % on rank 1 the worst read error under the ramp is 3.50 steps (9
+  lanes), and rank 1's codes are off the centre by more than half a step in
+  42 % of the quiet samples against 81 % for the busier rank 0.
+* ``track_settle_write`` fails: write codes stay within 0.34 steps of their
+  targets, but one read lane of rank 1 reaches 4.00 steps of read error
+  under the read drift after hand-off. The test passed before the gate
+  settings of the tests changed to ``LVL_CFG.STABLE`` 4 and the update engine
+  changed, with the read loop unchanged. The cause has not been traced.
 * ``track_stop_osc`` fails: clearing ``CTRL.TRK_EN`` a few clocks into a
   tracking window ends the window about two clocks later with the acknowledge
   still high, so groups that trail their targets are not applied, where the
@@ -188,9 +227,8 @@ Weaknesses
   the first window that moves it by two, with a phase error there of up to
   0.45 steps, or 0.70 steps (over half a step) with oscillator noise of one
   count. The worst write error in that run is 2.82 steps.
-* ``track_settle_write`` passes at exactly 3.00 steps, the limit, so its
-  margin is nil. A restart of tracking through settle takes about 12,400
-  clocks.
+* A restart of tracking through settle takes about 12,400 clocks when the
+  controller grants at once.
 * ``track_fair`` bounds the wait of a pending group by the windows it takes,
   which holds only while the largest error class keeps its members. Groups
   that join that class ahead of a waiting group delay it legitimately, so the
@@ -230,9 +268,6 @@ Weaknesses
   restart, abort, timeout and stuck cleanup through models whose timing is
   its own. It does not check the DRAM's rows and training modes after a
   cleanup, and it runs no abort during a step's exit range.
-* A firmware window requested by ``CTRL.APPLY`` stays requested until the
-  controller grants it, and the cleanup of a program started meanwhile cannot
-  withdraw it.
 * Found by reasoning and not run: while a firmware request of
   ``CTRL.APPLY`` waits for its grant, tracking presents no command, so a
   tracking stop that must close a row waits for the grant as well. Tracking
@@ -242,8 +277,6 @@ Weaknesses
   at its source by the update unit testbench (it leads every training and
   firmware request by a clock) and at the command port by
   ``gly_chk_handshake`` in the top-level tests.
-* The window type is taken when the request rises, so codes written while a
-  firmware request is open are applied in a window of ``phyupd_type`` 2.
 * The controller model programs no row active time (tRAS) and no read to
   precharge time, so neither is enforced by ``cmd_ready`` nor checked by the
   DRAM model. Refresh is not seen by the DRAM model either.
