@@ -40,21 +40,30 @@ only inside an update window that the controller grants.
   nominal point are found by a quarter-UI scan, with a per-group Vref choice,
   and write eye.
 - Step timeouts, abort, and a cleanup with its own bound that reports a
-  stuck command port.
+  stuck command port. Cleanup withdraws a window request that has not been
+  acknowledged, firmware requests included, closes a row with the spacing of
+  the command table once every read has been compared, and restores the
+  swept codes of a step whose body had not ended.
 - Command issue at one command per cycle, training traffic, per-lane PRBS15
   write data with inversion, and a ledger of outstanding reads.
 - Compare of 1,280 read bits per clock in a three-stage pipeline against the
   replayed DDR5 read training pattern (two 8-bit LFSRs) or PRBS15.
 - Shadow and active arrays for all five code kinds, applied one (rank, group)
   per cycle inside granted windows, largest pending error first, with equal
-  errors taken in turn.
+  errors taken in turn. Error classes are stored and recomputed only where a
+  shadow write lands or a group is applied. Every shadow code carries the
+  step limit of the write that made it pending, so a tracking target moves
+  at most two fine steps in a window of any type. No new command is
+  presented while a training or firmware window is requested.
 - Settle of all ranks together before hand-off, with at least 64 reads per
   rank in every round until eight rounds in a row move no lane. Tracking
   follows: read drift from edge votes through a phase and drift-rate loop
   whose targets are extrapolated to the next grant, write drift from
   DQS-oscillator counts with a firmware gain and the same extrapolation,
-  implausible counts discarded and reported, at most two fine steps per code
-  per window.
+  rounded toward the drift once its rate is clear and with the rate kept
+  through settle, implausible counts discarded and reported, at most two
+  fine steps per code per window. The tracking target is not met (see the
+  results).
 
 The known-issues list (doc/known_issues.rst) names every feature not built yet,
 every failing test and every missed target.
@@ -71,7 +80,7 @@ every failing test and every missed target.
 | `make mutants` | 30 one-line RTL faults, each applied to a copy of the tree and run against its catching test, and the equivalence proofs of the rows that survive |
 | `make synth` | ASAP7 synthesis of the default build, with floorplan-stage timing and the worst path |
 | `make netlist` | synthesis of the layout build, reset from X in Icarus and the smoke test on the netlist |
-| `make pnr` | OpenROAD flow of the layout build (one rank of four groups of four bits) |
+| `make pnr` | OpenROAD flow of each of the eight units alone at the layout size (one rank of four groups of four bits), from one configuration and one SDC, then one report line per unit (`syn/check_pnr.sh`) |
 
 The test command is `bash .ci/run`. It installs what it needs, runs the make
 targets listed in `CI_TARGETS` of the Makefile (lint, elab, formal, test,
