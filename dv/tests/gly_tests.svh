@@ -806,8 +806,6 @@
     wait (test_dispatch);
     ran = 1;
     case (test_name)
-      "settle_offset": t_settle(test_name, 1);
-      "settle_no_drift": t_settle(test_name, 0);
       "abort_after_reset": t_abort_after_reset();
       "abort_table": t_abort_step(test_name, STEP_TABLE);
       "abort_latency": t_abort_step(test_name, STEP_LATENCY);
@@ -815,6 +813,33 @@
       "abort_gate": t_abort_step(test_name, STEP_GATE);
       "abort_read_eye": t_abort_step(test_name, STEP_READ_EYE);
       "abort_write_eye": t_abort_step(test_name, STEP_WRITE_EYE);
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  // Settle and the aborts at points of every step have classes of their own,
+  // because Verilator inlines every task of a class into one function and the
+  // hand-off class alone made the slowest file of the build.
+  initial begin : settle_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "settle_offset": t_settle(test_name, 1);
+      "settle_no_drift": t_settle(test_name, 0);
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  initial begin : abort_point_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
       "abort_early": t_abort_points(test_name, ABORT_EARLY);
       "abort_middle": t_abort_points(test_name, ABORT_MIDDLE);
       "abort_exit": t_abort_points(test_name, ABORT_EXIT);
