@@ -605,7 +605,11 @@ started. Windows that are cut short, or whose ``WIN_LEN`` is below the number
 of (rank, group) pairs, are counted but not failed. The frozen offset of a
 code is its offset from the centre right after the first window in which it
 took the full limit. The tests print per rank the codes due, the short ones,
-and the worst lane with its frozen offset.
+and the worst lane with its frozen offset. ``track_target`` and
+``track_target_low_jitter`` report the window rule and the frozen offsets
+without failing on them, because the requirement's figure for those runs is
+the tracking error. The ramp, gap, late-grant, traffic-mix and slow-restart
+tests fail on them.
 
 Every tracking test also checks two ages at each tracking window. A read
 target that the window applies must have been written no more than
