@@ -158,7 +158,7 @@ test: $(TB) corners
 	test $$fail -eq 0
 
 coverage:
-	@python3 scripts/coverage.py --build $(BUILD) --tests "$(TESTS)" --units "$(UNITS)"
+	@python3 scripts/coverage.py --build $(BUILD) --tests "$(TESTS)" --units "$(UNITS)" --known "$(KNOWN_FAIL)"
 
 # the proofs are single-threaded, so they run side by side
 formal:

@@ -61,11 +61,17 @@ Failing tests
   and 20 % on rank 1 the worst read error under the ramp is 3.50 steps (9
   lanes), and rank 1's codes are off the centre by more than half a step in
   42 % of the quiet samples against 81 % for the busier rank 0.
-* ``track_settle_write`` fails: write codes stay within 0.34 steps of their
-  targets, but one read lane of rank 1 reaches 4.00 steps of read error
-  under the read drift after hand-off. The test passed before the gate
-  settings of the tests changed to ``LVL_CFG.STABLE`` 4 and the update engine
-  changed, with the read loop unchanged. The cause has not been traced.
+* ``settle_offset`` fails: every write code of rank 1 ends settle one step
+  below the test's prediction (for example 169 where 170 was expected from
+  an oscillator step of -4). The test predicts the settle write step with a
+  rate of 0, as the write loop worked before it kept its rate through settle
+  and rounded toward the drift. The specification now adds the rate term and
+  the directed rounding, and the test's prediction has not been brought to
+  it. The read codes pass (within 1.00 step of the channel at hand-off).
+* ``track_restart_drain`` fails: after the restart the worst read error is
+  3.02 steps against the limit of 3, where it was 2.91 before the changes to
+  the update engine, the command hold and the write loop. The read loop is
+  unchanged and has no margin at this point.
 * ``track_stop_osc`` fails: clearing ``CTRL.TRK_EN`` a few clocks into a
   tracking window ends the window about two clocks later with the acknowledge
   still high, so groups that trail their targets are not applied, where the
@@ -194,21 +200,14 @@ Weaknesses
   so their coverage is not measured.
 * The corner builds of the test target use four groups and train two
   channels each.
-* The time of a whole CI run is estimated from CPU times, not measured.
-  Each unit mutant row builds one configuration of its unit testbench
-  without coverage, one that a run of the row showed to catch it. Measured
-  on a loaded machine, the 24 unit rows took 48 CPU-minutes together, from
-  0.7 to 6.5 CPU-minutes a row. The three rows of the update unit cost most
-  (5.6 to 6.5 CPU-minutes), because its testbench holds three sizes in one
-  build and cannot run one of them alone. Before, two rows that built
-  every configuration with coverage took 4.2 (eye) and 10.0 (tracking)
-  CPU-minutes, against 1.0 and 1.6 now, and the 24 rows were put at about
-  144 CPU-minutes. The other parts of a CI run (``make test``, ``formal``,
-  ``coverage``, the two top-level mutant rows and the four proofs) were not
-  measured again and are taken from the earlier estimate, 96 to 186
-  CPU-minutes. A CI run on 2 cores is therefore estimated at 72 to 117
-  minutes, within the limit of 120 minutes by a small margin at the upper
-  end, and not shown by a run.
+* A whole CI run (``bash .ci/run`` on a clean clone, empty HOME, no shared
+  folder) took 50 minutes 57 seconds on 8 cores, against an aim of about 30,
+  and used 220 CPU-minutes of user time. The testbench builds take about a
+  third of the wall time, because the hand-off class of the top-level tests
+  compiled to one C++ function that took 12 CPU-minutes. That class was
+  split after the run, and the split has not been timed. On 2 cores the run
+  is estimated at about 115 minutes from its CPU time, within the limit of
+  120 minutes by a small margin, and has not been run there.
 * The ``phyupd_ack`` input and the ledger head feed several thousand flop
   enables. After placement of the layout build their paths have 992 ps and
   895 ps of setup slack at the slow corner. In the default build they are
@@ -292,9 +291,8 @@ Weaknesses
   Settle needs a training window per round, its 16 rounds end without a quiet
   run, and read codes are about 30 steps behind when tracking resumes. The
   restart tests let the controller grant at once until the hand-off.
-* After a restart of tracking the worst read error is 2.91 steps
-  (``track_restart_drain``) and 2.93 steps (``abort_track``) against the
-  limit of 3.
+* After a restart of tracking the worst read error is 2.93 steps
+  (``abort_track``) against the limit of 3.
 * The order checker (gly_chk_order) follows the program only. It does not
   follow settle or tracking traffic. At a Vref point other than the nominal
   one it checks the shape of each lane's walk but not its start code or

@@ -120,10 +120,12 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--tests", required=True)
     parser.add_argument("--units", required=True)
+    parser.add_argument("--known", default="")
     options = parser.parse_args()
     build = os.path.abspath(options.build)
     tests = options.tests.split()
     units = options.units.split()
+    known = set(options.known.split())
     report = os.path.join(build, "coverage")
     os.makedirs(report, exist_ok=True)
 
@@ -241,9 +243,12 @@ def main():
     # cover points of the test plan, reached in each test that must reach them
     print("")
     cover_lines = []
+    # a test listed as failing already fails on its own checks, so an
+    # every-test cover point is not asked of it; it is named in the report
     for point, label, _, needed in read_cover_points():
         label = label.strip("`")
-        names = tests if needed == "every test" else re.findall(r"``([a-z0-9_]+)``", needed)
+        names = [name for name in tests if name not in known] if needed == "every test" \
+            else re.findall(r"``([a-z0-9_]+)``", needed)
         unknown = [name for name in names if name not in per_test]
         if not names or unknown:
             fail(f"cover point {point}: tests {needed} not in the run")
@@ -253,7 +258,9 @@ def main():
             fail(f"cover point {point}: property {label} not found in the data")
         state = "hit" if not short else "MISSED in " + " ".join(short)
         reached = len(names) - len(short)
-        cover_lines.append(f"{point} ({label}, {reached} of {len(names)} tests): {state}")
+        left = sorted(name for name in tests if name in known) if needed == "every test" else []
+        left_text = f", listed failures left out: {' '.join(left)}" if left else ""
+        cover_lines.append(f"{point} ({label}, {reached} of {len(names)} tests{left_text}): {state}")
         if short:
             fail(f"cover point {point} missed in {' '.join(short)}")
     with open(os.path.join(report, "cover_points.txt"), "w", encoding="utf-8") as out:
