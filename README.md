@@ -89,40 +89,42 @@ coverage and mutants) and ends with a count of passed and failed checks.
 
 ## Measured results
 
+Figures from one `bash .ci/run` on a clean clone of the final design, except
+where the row says otherwise.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Read centres, 40 seeded channels, both ranks, full program | within 2 fine steps | worst 2.0 steps, no miss | `make test` (centring_0 to centring_9) |
 | Write centres, same channels | within 3 fine steps | worst 2.0 steps, no miss | `make test` (centring_0 to centring_9) |
 | Full training at the corners of the tested range, 2 channels each | read within 2, write within 3 fine steps | worst 1 step read and write, no miss | `make test` (corner_*) |
-| Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | 460,483 clocks | `make test` (budget) |
-| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000 | within 3 fine steps | 3.22 steps with three steps of jitter (missed, 3 lanes over), 2.59 with one step | `make test` (track_target, track_target_low_jitter) |
-| Settle hand-off under the ramp | read codes within 1 fine step | 1.26 steps | `make test` (track_settle) |
-| Settle hand-off after a shift of 2 to 4 steps, three steps of jitter | read codes within 1 fine step | 1.00 step, write codes on the oscillator step | `make test` (settle_offset) |
-| Abort in each of the six steps, then a full rerun | outcome as specified, rerun on target | passed, no restore miss | `make test` (abort_table to abort_write_eye) |
-| Abort in settle, at a program's settle and at a restart's | outcome as specified, restart hands over | passed | `make test` (abort_settle) |
-| Restart of tracking while the stop drains | settle, then tracking within 3 fine steps | passed, worst read error 2.91 steps | `make test` (track_restart_drain) |
+| Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | 463,057 clocks | `make test` (budget) |
+| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000 | within 3 fine steps | 3.56 steps with three steps of jitter (missed, 4 lanes over, worst lanes frozen at -1.57 and -0.59 steps), 2.58 with one step | `make test` (track_target, track_target_low_jitter) |
+| Tracking under ramps that start at four phases against the grant grid, a traffic gap, a late grant, uneven traffic and a restart under slow grants | within 3 fine steps | missed, 3.4 to 5.5 steps (listed per test) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix, track_restart_slow) |
+| Abort in each of the six steps, early, in the middle and in the exit range, on both ranks, then a full rerun | outcome as specified, rerun on target | passed | `make test` (abort_table to abort_write_eye, abort_early, abort_middle, abort_exit) |
+| Abort in settle, while its reads run and while its window applies | outcome as specified | passed | `make test` (abort_settle, abort_settle_traffic) |
 | Invariants on the proof build | proved | 5 of 5 unbounded | `make formal` |
-| Line and branch coverage of the design | at least 90% | 99.3% of lines, 99.6% of branches | `make coverage` |
-| Cover points of the test plan | all reached | 11 of 11 | `make coverage` |
-| Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 2 waived as proved equivalent (rows 8 and 12), 2 survive (rows 15 and 28, which are proved equivalent but cannot be waived) | `make mutants` |
-| Cells, default build | | 490,370 cells, 11 fakeram7_256x32 macros, 66,025 um2 | `make synth` |
-| Clock, slow corner, floorplan stage, default build | 2.78 ns | +461 ps worst setup slack (`rst_n` to `pslverr`), 2.32 ns minimum period, `phyupd_ack` path +1,320 ps, ledger head +1,500 ps | `make synth` |
-| Layout build after placement, slow corner | | `phyupd_ack` path +992 ps, ledger head +895 ps | `make pnr` (placement step, `PNR_STAGE=3_place` report) |
-| Clock, layout build after clock-tree synthesis | 2.78 ns at the slow and fast corners, no negative setup or hold slack | setup +271 ps (slow) and +476 ps (fast), hold +22 ps (slow) and +19 ps (fast), after 921 hold buffers | `make pnr` (clock-tree step, `PNR_STAGE=4_cts` report) |
-| Clock, layout build after global routing | no negative setup or hold slack | setup +218 ps (slow), hold -2.6 ps at 2 endpoints of the fast corner (missed), 81 more hold buffers, no antenna violation | `make pnr` (global-route step, `PNR_STAGE=5_1_grt` report) |
-| Routed layout build | every net routed, no router DRC violation, no negative slack at either corner | not measured, the detailed router runs out of memory with eight threads and with two (listed) | `make pnr` |
-| Cells, layout build | | 131,180 cells, 8 fakeram7_256x32 macros | `make netlist` (synthesis step) |
-| Netlist of the layout build from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
+| Line and branch coverage of the design | at least 90% | 99.1% of lines, 99.4% of branches | `make coverage` |
+| Cover points of the test plan | all reached | 11 of 11 (tests listed as failing are not asked for the every-test point) | `make coverage` |
+| Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, 0 waived | `make mutants` |
+| CI run, 8 cores | about 30 minutes | 50 minutes 57 seconds (before the split of the slowest testbench class) | `bash .ci/run` |
+| Cells, default build | | 490,370 cells, 11 fakeram7_256x32 macros, 66,025 um2 (earlier design) | `make synth` |
+| Clock, slow corner, floorplan stage, default build | 2.78 ns | +461 ps worst setup slack, 2.32 ns minimum period (earlier design) | `make synth` |
+| Layout of gly_cmp alone at the layout size, slow corner | no negative setup or hold slack | +174 ps setup after global routing, no hold violation; detailed routing stopped with 4,521 violations left | `make pnr` (`UNITS=gly_cmp`) |
+| Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | not measured (listed) | `make pnr` |
+| Cells, layout-size top | | 130,609 cells, 8 fakeram7_256x32 macros (earlier design) | `make netlist` (synthesis step) |
+| Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
 | Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,248 clocks, worst read-centre miss 1 fine step | `make netlist` |
 
-The default build's timing figures were taken at the floorplan stage, with
-ideal clocks and no wires. The layout build was run through clock-tree
-synthesis and global routing. Its detailed routing runs out of memory (22 GB
-with eight threads, still growing past 8.9 GB with two), so routed timing,
-DRC and the check of every net routed (`syn/check_pnr.sh`) are not measured.
-The synthesis, layout and netlist figures come from the design before the last
-changes to the shadow-port priority of the update unit and to the end of an
-aborted settle.
+The figures marked as an earlier design, and the two netlist checks below
+them, come from the design without the stored error classes, the per-code
+step limit, the command hold and the split command unit. The default build's
+timing was taken at the floorplan stage, with ideal clocks and no wires. The
+layout runs unit by unit, because the whole top at its smallest tested size
+(about 130,000 cells) needs more memory in detailed routing than these
+machines have. Each unit is taken out of the top elaborated at the layout
+size, so its ports have the widths of that size, and its ports are
+constrained with separate minimum and maximum delays. A path that crosses
+units is therefore timed per unit only.
 
 ## Documents
 
