@@ -226,8 +226,9 @@ the top-level test list (``make test``) unless a make target is named.
        steps behind. In a traffic gap with targets written only on votes the
        last target is reached and the error grows to -4.
      - high
-     - Partly fixed. Each shadow entry carries the step limit of the mode
-       that wrote it. Settle targets are not written with the tracking lead.
+     - Partly fixed. Each shadow code carries the step limit of the write
+       that made it pending. Settle targets are not written with the tracking
+       lead.
      - ``track_restart_slow``, ``track_traffic_gap``
    * - T4
      - A controller that counts 8,000 clocks from its previous grant, with a

@@ -149,19 +149,29 @@ Missed targets
 --------------
 
 * Tracking error: the target is 3 fine steps. With three steps of channel
-  jitter the best measured figure is 3.22 steps of read error
-  (``track_target``, 3 lanes over). With one step of jitter the target is met
-  at 2.59 steps (``track_target_low_jitter``). Settle now hands codes over
-  within about 1.3 steps of their centres under the ramp, but a code handed
-  over on its centre lags by the drift of one grant interval at the first
-  window, and a window moves a code by at most two steps. This is the third
-  attempt at the figure. A fourth, a read loop with vote collections of a
-  fixed size, rates per group from the mean innovation, targets rewritten
-  every 512 clocks and rounded toward the rate, and a settle of fixed rounds
-  that hands its phases and rates to tracking, reached 3.55 steps
-  (``track_target``, 3 lanes over, all in the acquisition after hand-off) and
-  made ``settle_offset``, ``abort_track`` and ``track_fair`` fail, so it is
-  not part of the design.
+  jitter the best figure measured is 3.22 steps of read error
+  (``track_target``, 3 lanes over), on the design before the changes to the
+  update engine and to the gate settings of the tests. The current design
+  reaches 3.56 steps (4 lanes over), with the worst read lanes frozen at
+  -1.57 steps (rank 1) and -0.59 steps (rank 0) after their first saturated
+  window. With one step of jitter the target is met at 2.58 steps
+  (``track_target_low_jitter``), with the worst lanes frozen at -0.59. Ramps
+  that start at other phases against the grant grid reach 3.4 to 4.05 steps
+  (``track_ramp_handoff``, ``track_ramp_late`` and their mirrors). A code
+  handed over on its centre lags by the drift of one grant interval at the
+  first window, and a window moves a code by at most two steps. Three
+  earlier loops missed the figure. A fourth, a read loop with vote
+  collections of a fixed size, rates per group from the mean innovation,
+  targets rewritten every 512 clocks and rounded toward the rate, and a
+  settle of fixed rounds that hands its phases and rates to tracking,
+  reached 3.55 steps (3 lanes over, all in the acquisition after hand-off)
+  and made ``settle_offset``, ``abort_track`` and ``track_fair`` fail, so it
+  is not part of the design. The reference model of that loop, closed over
+  a statistical copy of the channel and swept over interval, vote count,
+  gains, lead and a phase correction shared by the group, missed the target
+  in at least 4 of 128 runs of one group at every setting tried (worst 3.4
+  steps). The limit it runs into is the read detector's resolution inside
+  one step, given below under the weaknesses.
 * Clock: the default build meets 2.78 ns at the floorplan stage only, and no
   unit has routed timing yet. The earlier layout of the whole top at the
   layout size met setup and hold after clock-tree synthesis, and after global
