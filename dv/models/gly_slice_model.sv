@@ -52,6 +52,9 @@ module gly_slice_model
 
   localparam int NOISE_POOL = 61;
 
+  // data-lane jitter resolution, draws per fine step
+  localparam int JITTER_RES = 64;
+
   typedef logic [LANES-1:0][BEATS-1:0] burst_t;
   typedef logic [GROUPS-1:0][BEATS-1:0] group_beats_t;
   typedef logic [GROUPS-1:0][RANK_W-1:0] group_rank_t;
@@ -139,9 +142,10 @@ module gly_slice_model
     return longint'(remainder) - longint'(amplitude);
   endfunction
 
-  function automatic longint lane_jitter(int lane);
+  function automatic real lane_jitter(int lane);
     lane_noise[lane] = xorshift(lane_noise[lane]);
-    return spread(lane_noise[lane], chan.jitter);
+    if (chan.integer_jitter) return real'(spread(lane_noise[lane], chan.jitter));
+    return real'(spread(lane_noise[lane], chan.jitter * JITTER_RES)) / real'(JITTER_RES);
   endfunction
 
   function automatic longint group_jitter(int group);
@@ -274,7 +278,7 @@ module gly_slice_model
     logic [BEATS-1:0] edge_bits;
     bit early;
     group = lane / GROUP_BITS;
-    offset = real'(rd_code(rank, lane) + lane_jitter(lane)) -
+    offset = real'(rd_code(rank, lane)) + lane_jitter(lane) -
       chan.true_rd_centre(rank, lane, cycle);
     width = chan.rd_width(rank, lane, int'(vref[rank][group]));
     index = nearest_eye(offset);
@@ -354,7 +358,7 @@ module gly_slice_model
       group = l / GROUP_BITS;
       dqs_shift =
         nearest_eye(real'(wdqs_code(rank, group) - longint'(chan.leveled_wdqs(rank, group))));
-      offset = real'(wr_code(rank, l) + lane_jitter(l)) - chan.true_wr_centre(rank, l, cycle);
+      offset = real'(wr_code(rank, l)) + lane_jitter(l) - chan.true_wr_centre(rank, l, cycle);
       index = nearest_eye(offset);
       data[l] = 16'(rng.next());
       if (real_abs(offset - real'(index * UNIT)) < chan.wr_eye_width(rank, l) / 2.0) begin

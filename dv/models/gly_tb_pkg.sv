@@ -129,6 +129,11 @@ package gly_tb_pkg;
     bit dead[CHAN_RANKS][CHAN_LANES];
     int jitter;
 
+    // Data-lane jitter is drawn in 1/64 of a fine step, as a real channel's is
+    // continuous. Whole-step draws hide a centre's place between two codes from
+    // the edge votes, and stay available for the test that shows it.
+    bit integer_jitter;
+
     // drift in fine steps per clock
     real drift_rd;
     real drift_wr;
@@ -177,6 +182,7 @@ package gly_tb_pkg;
 
       vref_curve = 0.04;
       jitter = 0;
+      integer_jitter = 0;
       drift_rd = 0.0;
       drift_wr = 0.0;
       drift_base_rd = 0.0;

@@ -768,8 +768,9 @@
     wait (test_dispatch);
     ran = 1;
     case (test_name)
-      "track_target", "track_target_low_jitter":
-        t_track_target(test_name, (test_name == "track_target") ? 3 : 1);
+      "track_target", "track_target_integer_jitter", "track_target_low_jitter":
+        t_track_target(test_name, (test_name == "track_target_low_jitter") ? 1 : 3,
+                       test_name == "track_target_integer_jitter");
       "track_carry": t_track_carry();
       "track_clamp": t_track_clamp();
       "track_settle", "track_settle_write":

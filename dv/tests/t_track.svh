@@ -701,7 +701,7 @@
     track_age_verdict(what);
   endtask
 
-  task automatic t_track_target(string name, int jitter);
+  task automatic t_track_target(string name, int jitter, bit integer_jitter = 0);
     longint clocks;
     longint stop_clocks;
     real read_worst;
@@ -714,6 +714,7 @@
     int shorts;
 
     track_channel(TRACK_CLOCKS / 4000 + 4, jitter, 1);
+    chan.integer_jitter = integer_jitter;
     max_cycles = 4_000_000;
     ver_backpressure();
     track_start_watch();
