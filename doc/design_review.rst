@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who worked
 concrete cases through it. A second reading of the plan and the requirements
-added the S rows, and a review of a tracking redesign the T rows. Each row
+added the S rows, and a review of a tracking redesign the T rows (T6 was found after that redesign was built). Each row
 gives the failing case, its severity, the fix that the design carries (or why
 there is none), and the test or run that covers it. Test names are those of
 the top-level test list (``make test``) unless a make target is named.
@@ -245,3 +245,14 @@ the top-level test list (``make test``) unless a make target is named.
      - Not fixed. The read loop scales its vote difference by
        ``KP_SHIFT`` for an interval, so its gain follows the traffic.
      - ``track_traffic_mix``
+   * - T6
+     - The channel model draws one whole-step jitter value per lane and
+       burst, so at a fixed code a lane's votes do not depend on where its
+       centre lies between two codes. A lane at rest holds either neighbour,
+       and a ramp that starts with it just under a step low freezes the
+       offset near -1 before any lag is added.
+     - high
+     - The channel model draws data-lane jitter in 1/64 of a fine step, as a
+       real channel's is continuous. The group's DQS jitter stays in whole
+       steps. The whole-step case stays in the suite.
+     - ``track_target``, ``track_target_integer_jitter``
