@@ -10,9 +10,19 @@ DV_F := dv/dv.f
 RTL_SRC := $(shell sed -e 's/\#.*//' $(RTL_F))
 
 VERILATOR ?= verilator
+
+# Every Verilator build compiles its C++ through ccache where it is installed.
+# The runtime library is the same in every build, and the mutant copies of one
+# testbench differ in a few generated files only.
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
 # More output groups than jobs, so that make can balance the large test processes
 # across the jobs it has.
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -O2 --output-groups 16
+# optimization of the generated C++ of a testbench, for example CXX_OPT=OPT_FAST=-O1
+CXX_OPT ?=
 LINT_FLAGS := --lint-only -Wall rtl/lint_waivers.vlt
 COV_FLAGS := -F dv/coverage/coverage.f
 
@@ -84,7 +94,7 @@ TB_SRC := $(RTL_SRC) $(shell sed -e 's/\#.*//' -e '/^[-+]/d' $(DV_F) dv/ver.f 2>
 # build one testbench: binary path, extra options
 define build_tb
 	@mkdir -p $(dir $(1))
-	@$(VERILATOR) --binary $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(DV_F) --top-module gly_tb $(2) \
+	@$(VERILATOR) --binary $(VFLAGS) $(if $(CXX_OPT),-MAKEFLAGS "$(CXX_OPT)") $(COV_FLAGS) -f $(RTL_F) -f $(DV_F) --top-module gly_tb $(2) \
 	  -Mdir $(dir $(1))obj -o ../$(notdir $(1)) > $(dir $(1))build.log 2>&1 \
 	  || (tail -40 $(dir $(1))build.log; echo "BUILD FAILED"; exit 1)
 endef
@@ -107,6 +117,11 @@ fine7_T := -GRANKS=2 -GGROUPS=4 -GGROUP_BITS=4 -GFINE_W=7
 CORNER_TBS := $(foreach c,$(TRAIN_CORNERS),$(BUILD)/corner/$(c)/gly_tb)
 CORNER_TESTS := $(addprefix corner_,$(TRAIN_CORNERS))
 
+# Make coverage reads no corner run, so the corners build without coverage.
+# Their C++ is compiled at -O0, which takes a third of the CPU time of the
+# default, while each run takes about 40 CPU seconds instead of 6.
+$(CORNER_TBS): COV_FLAGS :=
+$(CORNER_TBS): CXX_OPT := OPT_FAST=-O0
 $(CORNER_TBS): $(BUILD)/corner/%/gly_tb: $(TB_SRC)
 	$(call build_tb,$@,+define+GLY_TRAINING_ONLY $($*_T))
 
@@ -137,13 +152,19 @@ run-%: $(TB)
 # every run writes its coverage data next to its log, for make coverage
 COV_DATA = find $(BUILD)/test $(BUILD)/unit -name '*.dat' ! -name '*__verFiles.dat'
 
-test: $(TB) corners
+# The unit testbenches run beside the top-level build and then the corner
+# builds, and the tests of each build start when it is built.
+run_all = printf '%s\n' $(1) | xargs -P $(JOBS) -I{} sh -c '$(MAKE) -s --no-print-directory run-{} > /dev/null 2>&1; true'
+
+test:
 	@mkdir -p $(BUILD)/test $(BUILD)/unit
 	@$(COV_DATA) -delete; touch $(BUILD)/test/coverage.stamp
-	@$(MAKE) -s --no-print-directory unit > $(BUILD)/unit.log 2>&1; cat $(BUILD)/unit.log
 	@rm -f $(BUILD)/test/*.log
-	@printf '%s\n' $(TESTS) $(CORNER_TESTS) | xargs -P $(JOBS) -I{} sh -c \
-	  '$(MAKE) -s --no-print-directory run-{} > /dev/null 2>&1; true'
+	@$(MAKE) -s --no-print-directory unit > $(BUILD)/unit.log 2>&1 & \
+	if $(MAKE) -s --no-print-directory $(TB); then $(call run_all,$(TESTS)) & fi; \
+	$(MAKE) -s --no-print-directory corners && $(call run_all,$(CORNER_TESTS)); \
+	wait
+	@cat $(BUILD)/unit.log
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS) $(CORNER_TESTS); do \
 	  if grep -q "^TEST $$t PASSED" $(BUILD)/test/$$t.log; then pass=$$((pass+1)); echo "PASS $$t"; \

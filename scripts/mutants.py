@@ -15,7 +15,7 @@ import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -288,12 +288,21 @@ def build_logs(tree):
 
 # make options of each kind of test: every build leaves out coverage, a
 # train: row builds only the training tests, and unit:eye:default runs only
-# the default configuration of the eye testbench
+# the default configuration of the eye testbench. The train: rows are caught
+# by the smoke test, which runs for seconds, so their build compiles at -O0.
 TEST_KINDS = {
     "unit": ("unit-", ["UNIT_COVERAGE=0"]),
     "top": ("run-", ["COV_FLAGS="]),
-    "train": ("run-", ["COV_FLAGS=", "TB_OPTIONS=+define+GLY_TRAINING_ONLY"]),
+    "train": ("run-", ["COV_FLAGS=", "CXX_OPT=OPT_FAST=-O0", "TB_OPTIONS=+define+GLY_TRAINING_ONLY"]),
 }
+
+
+def build_key(row, proofs):
+    """Rows with the same key build the same testbench; a proof builds none."""
+    if row["id"] in proofs:
+        return None
+    kind, _, *config = row["test"].split(":")
+    return ":".join([kind, row["unit"]] + config) if kind == "unit" else kind
 
 
 def run_test(tree, row, env, deadline):
@@ -444,25 +453,41 @@ def run(argv):
           f" {control} control, {len(all_rows) - control} data,"
           f" {len(proofs)} with an equivalence proof, {len(waivers)} waived")
 
-    # top-level rows build the whole testbench, so they start first and share
-    # the cores between them; the short unit rows beside them oversubscribe
-    # the cores only for the first minutes
+    # Rows that build the same testbench share its compiled C++ through ccache,
+    # so the first row of each build runs ahead of the others and they start
+    # when it ends. Top-level builds are the longest and start first.
     top = lambda r: not r["test"].startswith("unit:") and r["id"] not in proofs
     rows.sort(key=lambda r: (not top(r), int(r["id"])))
+    first = {}
+    waiting = {}
+    for r in rows:
+        key = build_key(r, proofs)
+        if key in first:
+            waiting[key].append(r)
+        elif key:
+            first[key] = r["id"]
+            waiting[key] = []
     cores = os.cpu_count() or 1
     jobs = memory_jobs(options.jobs)
     threads = options.threads or max(1, cores // jobs)
-    tops = sum(1 for r in rows if top(r))
+    tops = len({build_key(r, proofs) for r in rows if top(r)})
     top_threads = options.threads or max(threads, cores // max(1, min(jobs, tops)))
     os.makedirs(WORK, exist_ok=True)
+    os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     start = time.monotonic()
     results = []
     with ThreadPoolExecutor(jobs) as pool:
-        futures = [pool.submit(run_one, r, places[r["id"]], proofs.get(r["id"]),
-                               top_threads if top(r) else threads, options.timeout) for r in rows]
-        for future in futures:
-            row, verdict, what, seconds = future.result()
-            results.append((int(row["id"]), row, verdict, what, seconds))
+        submit = lambda r: pool.submit(run_one, r, places[r["id"]], proofs.get(r["id"]),
+                                       top_threads if top(r) else threads, options.timeout)
+        pending = {submit(r) for r in rows if first.get(build_key(r, proofs), r["id"]) == r["id"]}
+        while pending:
+            done, pending = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                row, verdict, what, seconds = future.result()
+                results.append((int(row["id"]), row, verdict, what, seconds))
+                if first.get(build_key(row, proofs)) == row["id"]:
+                    pending |= {submit(r) for r in waiting.pop(build_key(row, proofs), [])}
+    results.sort(key=lambda item: item[0])
 
     # a compile that failed beside other builds may have run out of memory, so
     # it is built once more alone, and the second verdict stands

@@ -84,8 +84,22 @@ every failing test and every missed target.
 
 The test command is `bash .ci/run`. It installs what it needs, runs the make
 targets listed in `CI_TARGETS` of the Makefile (lint, elab, formal, test,
-coverage and mutants) and ends with a count of passed and failed checks.
-`make synth`, `make netlist` and `make pnr` run outside it.
+coverage and mutants) and ends with its wall and CPU time and a count of
+passed and failed checks. `make synth`, `make netlist` and `make pnr` run
+outside it.
+
+On four cores or more the targets run side by side and coverage starts when
+the test target ends. On fewer cores they run one after the other. Within
+the test target the unit testbenches, the top-level build and the corner
+builds start together, and the tests of each build start when it is built.
+The corner builds leave out coverage, because `make coverage` reads none of
+their runs, and compile their C++ at `-O0`, because their runs are short.
+Each mutant row builds without coverage, a training-only row at `-O0` as
+well, and the rows that build the same testbench wait for the first of them,
+so that they reuse its compiled files.
+
+Every C++ compile of a Verilator build goes through ccache, with the cache in
+`build/ccache`.
 
 ## Measured results
 
