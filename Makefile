@@ -11,10 +11,10 @@ RTL_SRC := $(shell sed -e 's/\#.*//' $(RTL_F))
 
 VERILATOR ?= verilator
 
-# Every Verilator build compiles its C++ through ccache where it is installed.
+# Every Verilator build compiles its C++ through scripts/compile.sh and ccache.
 # The runtime library is the same in every build, and the mutant copies of one
 # testbench differ in a few generated files only.
-export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE ?= $(CURDIR)/scripts/compile.sh
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_NOHASHDIR := 1

@@ -224,7 +224,7 @@ def copy_tree(row):
     tree = os.path.join(WORK, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
-    for part in ("rtl", "dv", "doc", "Makefile"):
+    for part in ("rtl", "dv", "doc", "scripts", "Makefile"):
         source = os.path.join(ROOT, part)
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(tree, part))

@@ -1,0 +1,37 @@
+#!/usr/bin/env bash
+# Verilator runs every C++ compile through this script (OBJCACHE). A file whose
+# functions are all coroutines holds test processes, which the optimizer takes
+# many minutes over and which run rarely, so it is compiled at -O0. It reads
+# the plain header then, because the precompiled one of the other files was
+# built at their level and GCC refuses it at another. Every compile goes
+# through ccache where it is installed.
+
+args=("$@")
+source=${args[-1]}
+
+test_processes() {
+  local files=("$1")
+  local folder
+  folder=$(dirname "$1")
+  for name in $(grep -o '^#include "[^"]*\.cpp"' "$1" | cut -d'"' -f2); do
+    files+=("$folder/$name")
+  done
+  local defined
+  defined=$(grep -h '^[A-Za-z].*) {$' "${files[@]}")
+  [ -n "$defined" ] && ! grep -qv '^VlCoroutine ' <<<"$defined"
+}
+
+if [[ $source == *.cpp && $source != *__Slow.cpp && " ${args[*]} " == *" -include "*"__pch.h.fast "* &&
+  " ${args[*]} " != *" -O0 "* ]] && test_processes "$source"; then
+  for index in "${!args[@]}"; do
+    case ${args[index]} in
+      -O[1-9s] | -Ofast) args[index]=-O0 ;;
+      *__pch.h.fast) args[index]=${args[index]%.fast} ;;
+    esac
+  done
+fi
+
+if command -v ccache >/dev/null 2>&1; then
+  exec ccache "${args[@]}"
+fi
+exec "${args[@]}"

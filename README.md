@@ -98,8 +98,11 @@ Each mutant row builds without coverage, a training-only row at `-O0` as
 well, and the rows that build the same testbench wait for the first of them,
 so that they reuse its compiled files.
 
-Every C++ compile of a Verilator build goes through ccache, with the cache in
-`build/ccache`.
+Every C++ compile of a Verilator build goes through `scripts/compile.sh` and
+ccache, with the cache in `build/ccache`. A generated file that holds only
+coroutines (the processes of the tests) is compiled at `-O0`, because the
+optimizer takes minutes over each of them and they run rarely. The other
+files keep Verilator's default optimization.
 
 ## Measured results
 
