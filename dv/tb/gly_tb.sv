@@ -371,8 +371,16 @@ module gly_tb
     fw_defaults();
 
     reset_dut(16);
-    if (test_name == "smoke") test_smoke();
-    else run_test(test_name);
+    if (test_name == "smoke") begin
+      test_smoke();
+`ifndef GLY_NETLIST
+      // the test list counts the checkers in ver_finish, which smoke does not reach
+      if (ver_checker_failures() > 0)
+        tb_error($sformatf("%0d bound checker failures", ver_checker_failures()));
+`endif
+    end else begin
+      run_test(test_name);
+    end
     finish_test();
   end
 
