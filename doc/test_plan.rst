@@ -162,15 +162,19 @@ and is counted into the test result.
        (or 0), never moves again once it stops, and moves ``2^(FINE_W+1)``
        times unless its window is clipped at 0 or at the top of the range,
        and the search ends with its longest window. After ``CTRL.ABORT`` the only commands are the one
-       already presented, the precharge of an open row and the step's whole
-       exit range, and no training window is requested. A gate read is
+       already presented, the precharge of an open row (in the bank of the
+       last ACT, or of all banks) and the step's whole exit range, and no
+       training window is requested. A gate read is
        presented no earlier than ``1 + GATE_CFG.GAP`` clocks after the
        previous one was accepted, and the first command of the oscillator
        read range is accepted at least ``TRK_OSC.WAIT`` clocks after the last
        command of the start range. A training window rises only after a
        ``START`` or a write of ``TRK_EN`` and before ``STATUS`` has been read
-       idle, a tracking window only with ``TRK_EN`` set and a firmware window
-       only after ``CTRL.APPLY``, neither while a step runs. ``STATUS`` never
+       idle, and a tracking window only with ``TRK_EN`` set and not while a
+       step runs. A firmware window rises only while a ``CTRL.APPLY`` is
+       outstanding. It stays outstanding across ``START`` and cleanup until a
+       read of ``IRQ_STATUS`` shows ``APPLY_DONE`` set, after the bit was read
+       clear or cleared since the ``APPLY`` write. ``STATUS`` never
        names a step behind the command stream and gives the type of the
        program entry it names. In ``STEP_STATUS`` no entry has a status after
        one that did not run, after a status that ends the rank, or past the
@@ -226,7 +230,7 @@ named below.
      - Vref prediction
 
 ``gly_chk_order`` was shown to fire on faults of the design, each applied
-as one line to a copy of the tree. They are deliberate test bugs and are
+to a copy of the tree. They are deliberate test bugs and are
 never part of the product. The fault, the test and the first message of the
 checker are listed in "Deliberate faults of the order checker" in the
 testbench description.
@@ -310,7 +314,9 @@ Main path and robustness
        request during cleanup, the request raised again with the code still
        pending and ``STATUS.DIRTY`` set, then with grants back the written
        code on the port, ``APPLY_DONE`` set and the read codes and Vref at
-       their start values.
+       their start values. The firmware request holds back every command of
+       both runs, so the program then runs once more without it, ends
+       ``OK`` and meets the target with some command held by backpressure.
    * - ``stuck_cleanup``
      - The controller stops accepting commands for good 300 commands into the
        sweep. ``STEP_TIMEOUT`` 20,000, ``CLEANUP_TIMEOUT`` 2,000.

@@ -326,6 +326,7 @@ module gly_chk_order
   longint step_floor;
   longint last_accept;
   logic row_open;
+  int open_bank;
   logic [3:0] run_rank_en;
 
   // abort and cleanup
@@ -1087,7 +1088,7 @@ module gly_chk_order
     int new_rank_pos;
     int new_entry;
     if (cmd_type == CMD_PRE && row_open && !cleanup_pre_done && cleanup_offset == 0 &&
-        (int'(cmd_bank) == train_bank || (int'(cmd_bank) == BANK_ALL && cmd_col[PRE_ALL_BIT]))) begin
+        (int'(cmd_bank) == open_bank || (int'(cmd_bank) == BANK_ALL && cmd_col[PRE_ALL_BIT]))) begin
       cleanup_pre_done = 1'b1;
       return;
     end
@@ -1131,6 +1132,7 @@ module gly_chk_order
   logic train_allowed;
   logic track_allowed;
   logic apply_allowed;
+  logic apply_done_armed;
   logic request_q;
   logic window_q;
   logic [31:0] ctrl_word;
@@ -1291,6 +1293,7 @@ module gly_chk_order
       train_allowed = 1'b0;
       track_allowed = 1'b0;
       apply_allowed = 1'b0;
+      apply_done_armed = 1'b0;
       gate_seen = 1'b0;
       osc_start_seen = 1'b0;
       request_q = 1'b0;
@@ -1313,10 +1316,9 @@ module gly_chk_order
           if (!track_allowed || surely_running())
             fail($sformatf("tracking window requested %s", surely_running() ? $sformatf(
                  "while %s runs", step_label()) : "with tracking off"));
+          // a request pending at START may come back while the program runs
           WIN_FIRMWARE:
-          if (!apply_allowed || surely_running())
-            fail($sformatf("firmware window requested %s", surely_running() ? $sformatf(
-                 "while %s runs", step_label()) : "without CTRL.APPLY"));
+          if (!apply_allowed) fail("firmware window requested without CTRL.APPLY");
           default: fail($sformatf("window of type %0d requested", phyupd_type));
         endcase
         if (aborting && phyupd_type == WIN_TRAINING && now > abort_end)
@@ -1369,7 +1371,11 @@ module gly_chk_order
           follow();
           last_accept = now;
         end
-        if (cmd_type == CMD_ACT) row_open = 1'b1;
+        // a table step can open its row in any bank
+        if (cmd_type == CMD_ACT) begin
+          row_open = 1'b1;
+          open_bank = int'(cmd_bank);
+        end
         if (cmd_type == CMD_PRE) row_open = 1'b0;
       end
       if (aborting && now == abort_end && !held_checked) begin
@@ -1384,7 +1390,6 @@ module gly_chk_order
           start_run();
           train_allowed = 1'b1;
           track_allowed = pwdata[3];
-          apply_allowed = 1'b0;
           ctrl_word = word & ~32'h7;
         end else begin
           ctrl_word = (ctrl_word & ~32'h8) | (word & 32'h8);
@@ -1392,7 +1397,10 @@ module gly_chk_order
             train_allowed = 1'b1;
             track_allowed = 1'b1;
           end
-          if (pwdata[2] && !in_program()) apply_allowed = 1'b1;
+          if (pwdata[2] && !in_program()) begin
+            apply_allowed = 1'b1;
+            apply_done_armed = 1'b0;
+          end
           if (pwdata[1] && in_program()) begin
             aborting = 1'b1;
             abort_end = now + 1;
@@ -1407,6 +1415,14 @@ module gly_chk_order
                 phase == PH_MID || (phase == PH_EXIT && range_open());
           end
         end
+      end
+      // A CTRL.APPLY request lives until APPLY_DONE, across START and cleanup.
+      // Only a bit that firmware saw clear after the APPLY write is taken as its end.
+      if (apb_write_done && word_addr == REG_IRQ_STATUS && pstrb[1] && pwdata[8])
+        apply_done_armed = 1'b1;
+      if (apb_read_done && word_addr == REG_IRQ_STATUS) begin
+        if (prdata[8] && apply_done_armed) apply_allowed = 1'b0;
+        if (!prdata[8]) apply_done_armed = 1'b1;
       end
       if (apb_read_done && word_addr == REG_STATUS) check_status(prdata);
       if (apb_read_done && word_addr >= REG_STEP_STATUS && word_addr < REG_STEP_STATUS + 16 &&

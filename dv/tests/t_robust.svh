@@ -263,7 +263,11 @@
   task automatic t_apply_withdraw();
     longint abort_delay;
     longint timeout_delay;
+    longint clocks;
     int centre;
+    int stalls;
+    int misses;
+    real worst;
 
     chan.randomize_target(1.0, 3.0, 0.4, 0.6, 3);
     ver_backpressure();
@@ -271,8 +275,19 @@
     centre = 1 << (FINE_W + 1);
     apply_withdraw_round(1, centre + 5, abort_delay);
     apply_withdraw_round(0, centre - 3, timeout_delay);
-    ver_note = $sformatf("firmware request withdrawn %0d clocks after the aborted step ended and %0d after the timed-out one (bound %0d)",
-                         abort_delay, timeout_delay, WITHDRAW_BOUND);
+
+    // The firmware request holds back every command of both rounds, so the
+    // program runs once more without it to meet the backpressure.
+    ver_timeouts(32'h000F_FFFF, 4096);
+    stalls = dut.u_chk_handshake.stalls;
+    ver_run(4'b0001, clocks);
+    stalls = dut.u_chk_handshake.stalls - stalls;
+    ver_expect_status(0, 0, SST_OK, "apply_withdraw rerun");
+    ver_expect_status(0, 1, SST_OK, "apply_withdraw rerun");
+    ver_check_lanes(0, 0, chan.latency[0], misses, worst);
+    if (stalls == 0) tb_error("apply_withdraw: no command of the rerun was held by backpressure");
+    ver_note = $sformatf("firmware request withdrawn %0d clocks after the aborted step ended and %0d after the timed-out one (bound %0d), rerun with %0d clocks of backpressure, worst read miss %0.2f",
+                         abort_delay, timeout_delay, WITHDRAW_BOUND, stalls, worst);
   endtask
 
   task automatic t_stuck_cleanup();
