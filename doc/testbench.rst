@@ -597,9 +597,9 @@ the model settings. The cases and checks are listed in the test plan under
 Deliberate faults of the order checker
 --------------------------------------
 
-The faults below are deliberate test bugs. Each was applied as one line to
-a copy of the tree outside the repository, never to the product, and the
-named test was run on that copy. The message is the first one that
+The faults below are deliberate test bugs. Each was applied to a copy of the
+tree outside the repository, never to the product, and the named test was
+run on that copy. The message is the first one that
 ``gly_chk_order`` printed.
 
 .. list-table::
@@ -615,7 +615,17 @@ named test was run on that copy. The message is the first one that
      - ``rank 0 entry 4 (step 5) moved from Vref point 8 (code 64) to Vref
        67, walk expects point 7 (code 61)`` at clock 51,620. The test itself
        fails only when the read-eye step times out, near clock 1,075,000.
+   * - ``phyupd_type`` 0 turned into 2 at the top (an internal net between
+       the update unit and the port, and one assign in gly_top), so that every
+       training window is requested as a firmware window
+     - ``gate_phase``, training-only build (``TB_OPTIONS`` of
+       ``+define+GLY_TRAINING_ONLY``)
+     - ``firmware window requested without CTRL.APPLY`` at clock 1,974. The
+       test fails with 264 checker failures, one for each of its 264
+       windows, and its own checks pass.
 
-The fault was applied by hand to a copy of the tracked files, and the corner
-build of that copy was run with the plusargs of the test target. A rerun
-needs a corner build of its own, so it has no make target.
+Each fault was applied by hand to a copy of the tracked files, and the copy
+was built and run with the plusargs of the test target. A rerun needs a
+build of its own, so it has no make target. The ``smoke`` test does not count
+bound checker failures, so on the copy with the window type fault it passed
+although the order checker printed that message up to its limit of 40.
