@@ -782,6 +782,22 @@ open while ``STATUS.TRACKING`` is 0.
        channel's latency. The row is closed and ``LAST_STATUS`` is
        ``ABORTED`` after each run. Every table point is held back by a
        ``WAIT``, and every read-eye and settle point by reads in flight.
+   * - ``stop_apply_withheld``
+     - After training and a stop, oscillator ranges that open a row in bank 9
+       before the run code and close it after the counts. A code-window write
+       and ``CTRL.APPLY`` with grants withheld, then tracking started by an
+       empty program without settle and a read ramp of one step per 1,000
+       clocks. Grants return when a quarter of the lanes have a read target
+       more than 2 steps from their code, or after 60,000 clocks, so that the
+       firmware window leaves codes pending. Once an oscillator job has
+       opened its row, grants stop for good and ``TRK_EN`` is cleared.
+     - ``phyupd_req`` 0 from the second clock after the write completes
+       until the stop has completed, ``STATUS.TRACKING`` clear within 20,000
+       clocks without any grant, the row closed by then and ``APPLY_DONE``
+       still clear. The firmware request raised again with ``phyupd_type`` 2
+       within 2,000 clocks of the stop. With grants back, ``APPLY_DONE`` set,
+       the written code on the port and ``STATUS.DIRTY`` clear. A stopped
+       job's precharge is checked as in ``stop_precharge``.
    * - ``track_requests``
      - ``CTRL.APPLY`` while tracking. ``TRK_EN`` cleared while a tracking
        window is open, followed at once by ``START`` with ``TRK_EN``. Then a

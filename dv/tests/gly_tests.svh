@@ -861,6 +861,7 @@
       "abort_settle_traffic": t_abort_settle_traffic();
       "abort_track": t_abort_track();
       "stop_precharge": t_stop_precharge();
+      "stop_apply_withheld": t_stop_apply_withheld();
       "track_requests": t_track_requests();
       default: ran = 0;
     endcase

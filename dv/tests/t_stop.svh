@@ -286,3 +286,182 @@
     ver_note = $sformatf("%0d stops, %0d precharges checked, %0d held by a WAIT, %0d by reads, %0d misses",
                          stop_stops, stop_checks, stop_wait_held, stop_read_held, stop_misses);
   endtask
+
+  // tracking stop while a firmware request waits for a grant that never comes
+
+  localparam int HOLD_OSC_START = 20;
+  localparam int HOLD_BANK = 9;
+  localparam int HOLD_ROW = 'h1C3;
+
+  // oscillator ranges that open a row before the run code and close it after the counts
+  task automatic stop_osc_row_ranges();
+    bit [31:0] word;
+    stop_table_entry(HOLD_OSC_START, CMD_ACT, 0, HOLD_ROW, 0, HOLD_BANK);
+    for (int i = 0; i < 3; i++) begin
+      for (int w = 0; w < 3; w++) begin
+        ver_read(REG_TABLE_BASE + 16'(16 * (range_osc_start.start + i) + 4 * w), word);
+        ver_write(REG_TABLE_BASE + 16'(16 * (HOLD_OSC_START + 1 + i) + 4 * w), word);
+      end
+    end
+    stop_table_entry(HOLD_OSC_START + 4, CMD_PRE, 0, 0, 0, HOLD_BANK);
+    word = '0;
+    word[4:0] = 5'(HOLD_OSC_START);
+    word[10:5] = 6'd2;
+    word[20:16] = 5'(HOLD_OSC_START + 2);
+    word[26:21] = 6'd3;
+    ver_write(REG_TRK_RANGES, word);
+  endtask
+
+  bit hold_watch_on = 0;
+  bit hold_acked;
+
+  task automatic hold_ack_watch();
+    hold_acked = 0;
+    while (hold_watch_on) begin
+      @(posedge clk);
+      if (phyupd_req && phyupd_ack) hold_acked = 1;
+    end
+  endtask
+
+  task automatic t_stop_apply_withheld();
+    longint clocks;
+    longint stop_clocks;
+    gly_step_list_t steps;
+    bit [31:0] word;
+    bit [31:0] irq_word;
+    bit err;
+    int code;
+    longint unsigned from;
+    longint unsigned setup_at;
+    longint unsigned stop_at;
+    longint unsigned late_request;
+    longint unsigned ended_at;
+    longint unsigned raised_at;
+    bit request_at_stop;
+
+    track_channel(80, 1);
+    ver_backpressure();
+    track_setup();
+    track_start_watch();
+    track_train("stop_apply_withheld", clocks);
+    track_age_on = 0;
+    track_stop("stop_apply_withheld", stop_clocks);
+    track_controller(0);
+    stop_osc_row_ranges();
+    fork
+      stop_watch();
+    join_none
+    stop_watch_on = 1;
+
+    // firmware request open across the start of tracking
+    ctrl.withhold_grant = 1;
+    code = int'({wdqs_coarse[0][0], wdqs_fine[0][0]}) + 1;
+    ver_code_write(0, CODE_WDQS, 0, code);
+    ver_write(REG_IRQ_STATUS, 32'h1FF);
+    ver_read(REG_CTRL, word);
+    ver_write(REG_CTRL, (word & ~32'hF) | 32'h4);
+    for (int i = 0; i < 200 && !phyupd_req; i++) @(posedge clk);
+    if (!phyupd_req || phyupd_type != 2'd2)
+      tb_error($sformatf("stop_apply_withheld: no firmware request after APPLY (req %0d type %0d)",
+                         phyupd_req, phyupd_type));
+    steps = '{};
+    ver_program(steps);
+    track_ctrl(ALL_RANKS, 0, 1, 1);
+    from = cycle;
+    do begin
+      wait_clocks(16);
+      ver_read(REG_STATUS, word);
+    end while (!word[1] && cycle - from < 20_000);
+    if (!word[1]) tb_error("stop_apply_withheld: tracking did not start");
+
+    // Grants are held until tracking targets lie more than two steps away, so
+    // that the limited firmware window leaves the APPLY pending.
+    track_mirror_reset();
+    track_ramp(1.0 / 1000.0, 0.0);
+    from = cycle;
+    while (cycle - from < APPLY_LIMIT_HOLD && track_far_targets() < LANES / 4) wait_clocks(16);
+    if (track_far_targets() == 0)
+      tb_error("stop_apply_withheld: no tracking target more than two steps from its code");
+
+    // grants return until an oscillator job has opened its row
+    ctrl.withhold_grant = 0;
+    from = cycle;
+    while (!(phyupd_req && phyupd_ack) && cycle - from < 20_000) @(posedge clk);
+    while (phyupd_req && cycle - from < 40_000) @(posedge clk);
+    from = cycle;
+    while (!(stop_row_open && stop_open_bank == HOLD_BANK) && cycle - from < 100_000)
+      @(posedge clk);
+    if (!stop_row_open) begin
+      tb_error("stop_apply_withheld: no oscillator job opened its row within 100,000 clocks");
+      stop_watch_on = 0;
+      return;
+    end
+
+    // no grant from here on, and the stop
+    ctrl.withhold_grant = 1;
+    hold_watch_on = 1;
+    fork
+      hold_ack_watch();
+    join_none
+    request_at_stop = phyupd_req;
+    ver_apb_timed(1'b1, REG_CTRL, {20'h0, 4'(ALL_RANKS), 8'h0}, word, err, setup_at, stop_at);
+    if (err) tb_error("stop_apply_withheld: the write that clears TRK_EN was refused");
+
+    // the request is down from the second clock after the write until the stop has completed
+    late_request = 0;
+    while (dut.evt.tracking && cycle - stop_at < longint'(TRACK_STOP_BOUND)) begin
+      @(posedge clk);
+      if (phyupd_req && cycle >= stop_at + 2 && late_request == 0) late_request = cycle;
+    end
+    hold_watch_on = 0;
+    ended_at = dut.evt.tracking ? 0 : cycle;
+    ver_read(REG_IRQ_STATUS, irq_word);
+    if (irq_word[8])
+      tb_error("stop_apply_withheld: APPLY_DONE set at the stop, so the stop met no pending CTRL.APPLY");
+    if (ended_at == 0)
+      tb_error($sformatf("stop_apply_withheld: STATUS.TRACKING still set %0d clocks after TRK_EN was cleared, row %s, phyupd_req %0d type %0d",
+                         TRACK_STOP_BOUND, stop_row_open ? "open" : "closed", phyupd_req,
+                         phyupd_type));
+    else if (stop_row_open)
+      tb_error("stop_apply_withheld: tracking stopped with the row of its job open");
+    if (late_request != 0 && !hold_acked)
+      tb_error($sformatf("stop_apply_withheld: phyupd_req up in clock %0d, the write that clears TRK_EN completed in clock %0d and the stop %s",
+                         late_request, stop_at, ended_at == 0 ? "has not completed" : $sformatf(
+                         "completed in clock %0d", ended_at)));
+
+    // the firmware request again once the stop has completed
+    raised_at = 0;
+    if (ended_at != 0) begin
+      from = cycle;
+      while (!phyupd_req && cycle - from < 2000) @(posedge clk);
+      if (phyupd_req && phyupd_type == 2'd2) raised_at = cycle;
+      else
+        tb_error($sformatf("stop_apply_withheld: no firmware request within 2,000 clocks of the stop (req %0d type %0d)",
+                           phyupd_req, phyupd_type));
+    end
+
+    // grants back: the stop completes and nothing is left pending
+    ctrl.withhold_grant = 0;
+    from = cycle;
+    while (dut.evt.tracking && cycle - from < longint'(TRACK_STOP_BOUND)) @(posedge clk);
+    ver_read(REG_STATUS, word);
+    if (word[1]) tb_error("stop_apply_withheld: STATUS.TRACKING still set after grants returned");
+    if (stop_row_open) tb_error("stop_apply_withheld: row still open after the stop");
+    from = cycle;
+    do begin
+      wait_clocks(16);
+      ver_read(REG_IRQ_STATUS, word);
+    end while (!word[8] && cycle - from < 200_000);
+    if (!word[8]) tb_error("stop_apply_withheld: APPLY_DONE not set after grants returned");
+    if (int'({wdqs_coarse[0][0], wdqs_fine[0][0]}) != code)
+      tb_error($sformatf("stop_apply_withheld: write DQS code %0d after the windows, written %0d",
+                         int'({wdqs_coarse[0][0], wdqs_fine[0][0]}), code));
+    ver_read(REG_STATUS, word);
+    if (word[2]) tb_error("stop_apply_withheld: STATUS.DIRTY still set after APPLY_DONE");
+    stop_watch_on = 0;
+    ver_note = $sformatf("firmware request %0d at the stop write (clock %0d), stop %s, request again %0d clocks after it, %0d precharges checked",
+                         request_at_stop, stop_at, ended_at == 0 ? $sformatf(
+                         "not complete after %0d clocks", TRACK_STOP_BOUND) : $sformatf(
+                         "complete after %0d clocks", ended_at - stop_at),
+                         raised_at == 0 ? -1 : longint'(raised_at - ended_at), stop_checks);
+  endtask
