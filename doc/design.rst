@@ -56,7 +56,7 @@ gly_shw_if      engines to upd         one (rank, group) shadow write per
                                        handshake, per-lane mask, signed value,
                                        step limit
 gly_win_if      seq to upd             window request, tracking mode,
-                                       withdrawal, busy, done
+                                       withdrawal, pause, busy, done
 gly_job_if      seq and trk to cmd     job request and progress, stop
 gly_ldg_if      cmd to cmp             ledger head, pop, clock counter
 gly_cres_if     cmp to engines         pass error counts, DQS windows, MRR
@@ -100,6 +100,15 @@ again while it is 1. ``withdraw`` is held by ``gly_seq`` during cleanup. While
 it is 1 no request is raised, and one that is not acknowledged is dropped,
 including the request of a pending ``CTRL.APPLY``. The command hold falls
 with a withdrawn request, so the commands of cleanup can go out.
+
+``pause`` is held by ``gly_seq`` while tracking stops, from the clock in which
+``tracking`` falls until the stop has completed. It drops and holds off
+requests like ``withdraw``, except that an acknowledged window runs on to its
+end by the window rules. The same holds for a tracking window that was
+acknowledged when ``tracking`` fell. A window counts as acknowledged from the
+first clock in which ``phyupd_ack`` meets ``phyupd_req``. A firmware request
+that the controller never grants therefore cannot hold the commands of the
+last tracking job, and it is raised again when ``pause`` falls.
 
 The step port (``gly_step_if``) is the same for both engines. The sequencer
 pulses ``start`` with the step kind and rank. Then, while the engine is not

@@ -280,8 +280,9 @@ Rules seen at the ports:
   also when a later shadow write makes it pending again. An acknowledge drop
   or a withdrawal ends a window early.
 * The block may drop ``phyupd_req`` before ``phyupd_ack`` rises (withdrawal).
-  Abort and timeout use this, also for a request raised by ``CTRL.APPLY``. An
-  ack that rises in the cycle the request falls applies nothing.
+  Abort, timeout and a stop of tracking use this, also for a request raised
+  by ``CTRL.APPLY``. An ack that rises in the cycle the request falls applies
+  nothing.
 * After ``phyupd_req`` falls it is not raised again until ``phyupd_ack`` has
   been 0 for one cycle.
 * No injected command is accepted while ``phyupd_ack`` is 1. A command that the
@@ -293,7 +294,8 @@ Rules seen at the ports:
   after the request has fallen. While a tracking window (type 1) is requested
   the block may present new commands. A request that is never granted holds
   the commands of a step until its timeout, whose cleanup withdraws the
-  request.
+  request, and those of tracking until ``CTRL.TRK_EN`` is cleared, whose stop
+  withdraws it.
 * In training, all reads of the block have retired before it raises the
   request.
 * Each (rank, group) is applied at most once per window. A code whose shadow
@@ -911,6 +913,18 @@ have been applied, and ``phyupd_req`` then falls. After that window no code
 changes and no window is requested until tracking restarts or firmware
 requests one. ``STATUS.TRACKING`` falls once the jobs and the window have ended
 and every read has been compared.
+
+A request of ``CTRL.APPLY`` that is still pending when the stop begins is
+withdrawn in the same way, because while it waits for its grant the block
+presents no new command, and a controller that never grants would keep the
+job in progress from ending. ``phyupd_req`` is 0 from the second clock after
+the clock in which the APB write that clears ``CTRL.TRK_EN`` completes, unless
+``phyupd_ack`` was 1 with the request in the clock between or earlier, and
+such an acknowledged window runs on as above. No window is requested until
+the stop has completed, so the stop ends without a grant once the job in
+progress has ended and its reads have been compared. The codes of the request stay pending, and the request is
+raised again once the stop has completed (with ``phyupd_type`` 2 after
+``STATUS.TRACKING`` has fallen, unless tracking is restarted through settle).
 
 Tracking resumes only through settle, because the codes drift while the loops
 are stopped. Once tracking has run since the last ``CTRL.START`` or reset, a

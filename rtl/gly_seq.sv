@@ -759,6 +759,9 @@ module gly_seq
   assign win.req = win_req || settle_req;
   assign win.tracking = win_tracking;
   assign win.withdraw = cleaning;
+  // A stop of tracking pauses the requests, so a firmware apply that is never
+  // granted cannot hold the commands of the job in progress.
+  assign win.pause = tracking && !track;
 
   assign trk.settle_start = settle_start_q;
   assign trk.settle_abort = settle_abort_q;

@@ -199,8 +199,12 @@ module gly_upd
   logic hold_next;
   logic raise;
 
+  logic want_any;
   logic want;
   upd_type_e want_type;
+  logic acknowledged;
+  logic run_on;
+  logic keep;
   logic granted_cycle;
   logic [SLOTS-1:0] pick_slot;
   logic [SLOTS-1:0] pick_after;
@@ -376,8 +380,10 @@ module gly_upd
   end
 
   // window request
-  // cleanup withdraws every request, the firmware one included
-  assign want = (win.req || win.tracking || apply_pending_q) && !win.withdraw;
+  // Cleanup withdraws every request, the firmware one included. A pause
+  // withdraws only a request that has not been acknowledged.
+  assign want_any = (win.req || win.tracking || apply_pending_q) && !win.withdraw;
+  assign want = want_any && !win.pause;
 
   always_comb begin
     if (win.req) want_type = UPD_TRAINING;
@@ -385,7 +391,12 @@ module gly_upd
     else want_type = UPD_FIRMWARE;
   end
 
-  assign granted_cycle = req_q && phyupd_ack && want;
+  // Once acknowledged, a tracking window or one with a firmware apply pending
+  // runs to its end by the window rules, also when tracking stops meanwhile.
+  assign acknowledged = (state_q == ST_APPLY) || ((state_q == ST_REQUEST) && phyupd_ack);
+  assign run_on = acknowledged && !win.withdraw && ((type_q == UPD_TRACKING) || want_any);
+  assign keep = want || run_on;
+  assign granted_cycle = req_q && phyupd_ack && keep;
 
   // command hold
   // A training or firmware request rises only in the clock after the hold,
@@ -393,8 +404,8 @@ module gly_upd
   // presented. The hold stays up while such a request does.
   assign raise = want && dirty_settled_any && !phyupd_ack
       && (want_type == UPD_TRACKING || hold_q);
-  assign hold_next = want && (req_q ? type_q != UPD_TRACKING
-      : state_q == ST_IDLE && dirty_settled_any && !phyupd_ack && want_type != UPD_TRACKING);
+  assign hold_next = req_q ? keep && type_q != UPD_TRACKING
+      : want && state_q == ST_IDLE && dirty_settled_any && !phyupd_ack && want_type != UPD_TRACKING;
 
   always_ff @(posedge clk) begin
     if (!rst_n) hold_q <= 1'b0;
@@ -460,7 +471,7 @@ module gly_upd
         end
 
         ST_REQUEST: begin
-          if (!want) begin
+          if (!keep) begin
             state_q <= ST_SETTLE;
             req_q   <= 1'b0;
           end else if (phyupd_ack) begin
@@ -473,7 +484,7 @@ module gly_upd
             state_q <= ST_SETTLE;
             req_q <= 1'b0;
             ack_drop_q <= 1'b1;
-          end else if (!want || window_end) begin
+          end else if (!keep || window_end) begin
             state_q <= ST_SETTLE;
             req_q   <= 1'b0;
           end

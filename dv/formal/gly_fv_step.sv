@@ -18,6 +18,7 @@ module gly_fv_step
     input logic                                                win_req,
     input logic                                                win_tracking,
     input logic                                                win_withdraw,
+    input logic                                                win_pause,
     input logic       [SOURCES-1:0]                            shw_valid,
     input code_kind_e [SOURCES-1:0]                            shw_kind,
     input logic       [SOURCES-1:0][    RANK_W-1:0]            shw_rank,
@@ -65,6 +66,7 @@ module gly_fv_step
   assign win.req = win_req;
   assign win.tracking = win_tracking;
   assign win.withdraw = win_withdraw;
+  assign win.pause = win_pause;
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
     assign shw[s].valid = shw_valid[s];

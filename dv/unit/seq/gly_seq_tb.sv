@@ -198,6 +198,7 @@ module gly_seq_tb
   logic [31:0] settle_fail_info;
   int settle_starts;
   int settle_aborts;
+  int pause_clocks;
   int settle_windows;
   int shadow_writes;
   int cleanups;
@@ -617,6 +618,11 @@ module gly_seq_tb
       if (eye_wrote || lvl_wrote || (shw.valid && shw.ready)) window_seen <= 1'b0;
       if (evt.tracking && !cleaning && trk.track != win.tracking)
         error("window mode differs from tracking");
+      // requests pause for the whole stop of tracking and only then
+      if (win.pause != (evt.tracking && !trk.track))
+        error("window pause differs from the stop of tracking");
+      if (win.pause && (win.req || win.tracking)) error("window requested while paused");
+      if (win.pause) pause_clocks++;
 
       // latency evaluation
       latency_done <= 1'b0;
@@ -1009,6 +1015,7 @@ module gly_seq_tb
     settle_fail_info = '0;
     settle_starts = 0;
     settle_aborts = 0;
+    pause_clocks = 0;
     settle_windows = 0;
     shadow_writes = 0;
     cleanups = 0;
@@ -1224,6 +1231,7 @@ module gly_seq_tb
     cfg.trk_en = 1'b0;
     repeat (3) @(negedge clk);
     if (!evt.tracking || !trk.busy) error("stop completed before tracking was enabled again");
+    if (pause_clocks == 0) error("no window pause in the stop");
     cfg.trk_en = 1'b1;
     wait_program_end(2);
     if (settle_starts != 1) error($sformatf("%0d settle starts after the restart", settle_starts));

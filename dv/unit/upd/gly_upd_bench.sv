@@ -67,6 +67,7 @@ module gly_upd_bench
   logic master_req;
   logic master_tracking;
   logic master_withdraw;
+  logic master_pause;
   logic apply_pulse;
   logic [9:0] win_len;
 
@@ -110,6 +111,7 @@ module gly_upd_bench
   assign win.req = master_req;
   assign win.tracking = master_tracking;
   assign win.withdraw = master_withdraw;
+  assign win.pause = master_pause;
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
     assign shw[s].valid = src_valid[s];
@@ -229,6 +231,8 @@ module gly_upd_bench
   bit prev_hold;
   bit prev_ack;
   bit prev_want;
+  bit prev_keep;
+  bit prev_master_pause;
   bit prev_master_req;
   bit prev_master_tracking;
   int prev_win_len;
@@ -266,6 +270,8 @@ module gly_upd_bench
   int limited_applications;
   int late_closes;
   int withdraw_holds;
+  int run_ons;
+  int pause_holds;
   int order_checks;
   int rotations;
   int bound_checks;
@@ -450,7 +456,9 @@ module gly_upd_bench
     int changed_count = 0;
     bit tracking;
     bit pending_now;
+    bit want_any_now;
     bit want_now;
+    bit keep_now;
     bit model_dirty;
     bit settled;
     int lower_valid;
@@ -473,6 +481,8 @@ module gly_upd_bench
       prev_hold = 0;
       prev_ack = ack;
       prev_want = 0;
+      prev_keep = 0;
+      prev_master_pause = 0;
       prev_master_req = 0;
       prev_master_tracking = 0;
       prev_win_len = int'(win_len);
@@ -576,7 +586,10 @@ module gly_upd_bench
       apply_dones++;
     end
     apply_pending = pending_now || apply_pulse;
-    want_now = (master_req || master_tracking || pending_now) && !master_withdraw;
+    want_any_now = (master_req || master_tracking || pending_now) && !master_withdraw;
+    want_now = want_any_now && !master_pause;
+    // an acknowledged window of tracking, or of a firmware apply under a pause, runs on
+    keep_now = want_now || (req && ack && !master_withdraw && (window_type == 1 || want_any_now));
 
     // handshake
     if (evt.ev_ack_drop) pointer_lost();
@@ -589,11 +602,15 @@ module gly_upd_bench
       fail("ack-drop event without a dropped acknowledge");
     end
 
-    if (prev_req && !prev_want) begin
+    if (prev_req && !prev_keep) begin
       pointer_lost();
       if (req) fail("request not withdrawn");
       else if (!prev_ack) withdrawals++;
     end
+    if (prev_req && !prev_want && prev_keep) run_ons++;
+
+    // a paused master sees no hold without a request
+    if (prev_master_pause && !prev_req && code.hold) fail("command hold while paused");
 
     // the command port sees the hold one clock ahead of the request
     if (req && req_type != 2'd1 && !prev_hold) begin
@@ -633,7 +650,7 @@ module gly_upd_bench
     end
 
     // a window with budget left ends with no group pending that it has not applied
-    if (prev_req && !req && granted && prev_ack && prev_want && want_now
+    if (prev_req && !req && granted && prev_ack && (prev_want ? want_now : prev_keep)
         && window_count < window_limit && last_restore < window_start - LAG) begin
       late_closes++;
       for (int s = 0; s < SLOTS; s++) begin
@@ -720,6 +737,8 @@ module gly_upd_bench
     prev_hold = code.hold;
     prev_ack = ack;
     prev_want = want_now;
+    prev_keep = keep_now;
+    prev_master_pause = master_pause;
     prev_master_req = master_req;
     prev_master_tracking = master_tracking;
     prev_win_len = int'(win_len);
@@ -1023,26 +1042,31 @@ module gly_upd_bench
     end
   endtask
 
+  // distinct slots, each left pending by a tracking write of one kind
+  task automatic pend_slots(int count, int kind, int offset, int spread, output bit chosen[SLOTS]);
+    int picked = 0;
+    for (int s = 0; s < SLOTS; s++) chosen[s] = 0;
+    while (picked < count) begin
+      int s = rnd(SLOTS);
+      if (!chosen[s]) begin
+        chosen[s] = 1;
+        picked++;
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!chosen[s]) continue;
+      write_group(3, kind, s / GROUPS, s % GROUPS, offset + rnd(spread));
+      sources_off();
+    end
+  endtask
+
   // Slots of one class in tracking windows, mostly shorter than their number.
   // Their errors stay in the top class for the whole test.
   task automatic test_rotation();
     int count = 2 + rnd(SLOTS - 1);
     int length = 1 + rnd(count);
-    int picked = 0;
     train_until_clean(0);
-    for (int s = 0; s < SLOTS; s++) rot_slot[s] = 0;
-    while (picked < count) begin
-      int s = rnd(SLOTS);
-      if (!rot_slot[s]) begin
-        rot_slot[s] = 1;
-        picked++;
-      end
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (!rot_slot[s]) continue;
-      write_group(3, KIND_RE, s / GROUPS, s % GROUPS, 200 + rnd(50));
-      sources_off();
-    end
+    pend_slots(count, KIND_RE, 200, 50, rot_slot);
     win_len = 10'(length);
     drop_permille = 0;
     repeat (QUIET + 4) tick();
@@ -1084,17 +1108,21 @@ module gly_upd_bench
     train_until_clean(0);
   endtask
 
-  // a firmware request held off by the master while it is not granted
-  task automatic test_fw_withdraw();
+  // A firmware request that is not granted is withdrawn by the master, or by
+  // a pause while tracking stops, and raised again once released.
+  task automatic test_fw_withdraw(bit by_pause);
     for (int n = 0; n < 4; n++) begin
       int start = apply_dones;
       write_now(4, KIND_VREF, rnd(RANKS), rnd(GROUPS), '1, 10 + rnd(100));
       ctl_stall = 1;
       apply_pulse = 1;
       for (int t = 0; t < 200 && !req; t++) tick();
-      if (!req) fail("no request for a firmware apply");
+      if (!req || req_type != 2'd2) fail("no request for a firmware apply");
+      master_tracking = by_pause;
       repeat (1 + rnd(8)) tick();
-      master_withdraw = 1;
+      master_tracking = 0;
+      master_withdraw = !by_pause;
+      master_pause = by_pause;
       repeat (2) tick();
       if (req) fail("firmware request not withdrawn");
       for (int t = 0; t < 50; t++) begin
@@ -1103,8 +1131,14 @@ module gly_upd_bench
       end
       if (!code.dirty_any) fail("withdrawn codes no longer pending");
       if (apply_dones != start) fail("apply done while withdrawn");
-      withdraw_holds++;
+      if (by_pause) pause_holds++;
+      else withdraw_holds++;
       master_withdraw = 0;
+      master_pause = 0;
+      if (by_pause) begin
+        for (int t = 0; t < 8 && !req; t++) tick();
+        if (!req || req_type != 2'd2) fail("firmware request not raised again after the pause");
+      end
       ctl_stall = 0;
       for (int t = 0; t < DONE_TIMEOUT && apply_dones == start; t++) tick();
       if (apply_dones == start) fail("apply done never came after the withdrawal");
@@ -1146,6 +1180,66 @@ module gly_upd_bench
     tick();
   endtask
 
+  // Tracking stops inside an acknowledged window, which runs on by the window
+  // rules. Its limited codes stay pending and are not requested while paused.
+  task automatic test_stop_window();
+    for (int n = 0; n < 4; n++) begin
+      int count = 2 + rnd(SLOTS - 1);
+      int expected;
+      bit chosen[SLOTS];
+      train_until_clean(0);
+      pend_slots(count, KIND_RD, 5, 20, chosen);
+      win_len = (n % 2 == 0) ? 10'd64 : 10'(1 + rnd(count));
+      expected = (count < int'(win_len)) ? count : int'(win_len);
+      drop_permille = 0;
+      repeat (QUIET + 4) tick();
+
+      master_tracking = 1;
+      for (int t = 0; t < DONE_TIMEOUT && !(req && ack); t++) tick();
+      if (!(req && ack)) fail("tracking window never granted");
+      repeat (rnd(2)) tick();
+      master_tracking = 0;
+      master_pause = 1;
+      for (int t = 0; t < DONE_TIMEOUT && req; t++) tick();
+      repeat (2) tick();
+      if (window_count != expected) begin
+        fail($sformatf("stopped tracking window applied %0d groups, expected %0d", window_count,
+                       expected));
+      end
+
+      for (int t = 0; t < 50; t++) begin
+        tick();
+        if (req) fail("request raised while paused");
+      end
+      if (!code.dirty_any) fail("limited codes no longer pending after the stop");
+      pause_holds++;
+      master_pause = 0;
+      repeat (4) tick();
+      if (req) fail("request raised after the pause without a source");
+      win_len = 10'd64;
+      train_until_clean(0);
+    end
+  endtask
+
+  // a firmware window acknowledged when the pause begins runs on and completes
+  task automatic test_stop_apply();
+    for (int n = 0; n < 4; n++) begin
+      int start = apply_dones;
+      for (int k = 0; k < 8; k++) write_now(4, KIND_VREF, rnd(RANKS), rnd(GROUPS), '1, rnd(128));
+      win_len = 10'd64;
+      drop_permille = 0;
+      apply_pulse = 1;
+      for (int t = 0; t < DONE_TIMEOUT && !(req && ack); t++) tick();
+      if (!(req && ack)) fail("firmware window never granted");
+      repeat (rnd(3)) tick();
+      master_pause = 1;
+      for (int t = 0; t < DONE_TIMEOUT && apply_dones == start; t++) tick();
+      if (apply_dones == start) fail("acknowledged firmware window did not complete in the pause");
+      master_pause = 0;
+      tick();
+    end
+  endtask
+
   // a training request raised in the cycle that shows a tracking window's done
   task automatic test_handover();
     for (int n = 0; n < 4; n++) begin
@@ -1168,6 +1262,7 @@ module gly_upd_bench
 
   task automatic test_busy(int cycles, bit with_reset);
     int reset_at = with_reset ? cycles / 2 + rnd(cycles / 4) : -1;
+    int pause_left = 0;
     style = STYLE_RANDOM;
     clamp_percent = 3;
     restore_percent = 10;
@@ -1177,9 +1272,15 @@ module gly_upd_bench
         for (int s = 0; s < SOURCES; s++) src_rate[s] = rnd(4) * 5;
         style = (rnd(2) == 0) ? STYLE_RANDOM : STYLE_TRACK;
       end
-      if (rnd(60) == 0) master_req = !master_req;
-      if (rnd(200) == 0) master_tracking = !master_tracking;
-      if (rnd(400) == 0) apply_pulse = 1;
+      // a pause follows a tracking stop, and no other master requests during it
+      if (pause_left > 0) pause_left--;
+      master_pause = pause_left > 0;
+      if (!master_pause && rnd(60) == 0) master_req = !master_req;
+      if (!master_pause && rnd(200) == 0) begin
+        master_tracking = !master_tracking;
+        if (!master_tracking && !master_req && rnd(2) == 0) pause_left = 1 + rnd(40);
+      end
+      if (!master_pause && rnd(400) == 0) apply_pulse = 1;
       if (!req && rnd(300) == 0) win_len = (rnd(2) == 0) ? 10'(1 + rnd(6)) : 10'd64;
       // reset lands in a window where possible
       if (reset_at >= 0 && t >= reset_at && (req || t > reset_at + 500)) begin
@@ -1190,6 +1291,8 @@ module gly_upd_bench
         end
         master_req = 0;
         master_tracking = 0;
+        master_pause = 0;
+        pause_left = 0;
         ack = 0;
         ctl_state = CTL_IDLE;
         rst_n = 0;
@@ -1200,6 +1303,7 @@ module gly_upd_bench
     end
     sources_off();
     master_tracking = 0;
+    master_pause = 0;
     restore_percent = 0;
     drop_permille   = 0;
     train_until_clean(0);
@@ -1218,6 +1322,8 @@ module gly_upd_bench
     prev_req = 0;
     prev_ack = 0;
     prev_want = 0;
+    prev_keep = 0;
+    prev_master_pause = 0;
     prev_master_req = 0;
     prev_master_tracking = 0;
     prev_win_len = 64;
@@ -1231,6 +1337,8 @@ module gly_upd_bench
     limited_applications = 0;
     late_closes = 0;
     withdraw_holds = 0;
+    run_ons = 0;
+    pause_holds = 0;
     order_checks = 0;
     rotations = 0;
     bound_checks = 0;
@@ -1264,6 +1372,7 @@ module gly_upd_bench
     master_req = 0;
     master_tracking = 0;
     master_withdraw = 0;
+    master_pause = 0;
     apply_pulse = 0;
     win_len = 10'd64;
     rst_n = 0;
@@ -1277,13 +1386,16 @@ module gly_upd_bench
     for (int n = 0; n < 6; n++) test_order(1);
     for (int n = 0; n < 4; n++) test_rotation();
     test_withdraw();
-    test_fw_withdraw();
+    test_fw_withdraw(0);
     test_race();
     test_training(8);
     test_tracking(BUSY_CYCLES / 2);
     test_busy(BUSY_CYCLES, 1);
     test_busy(BUSY_CYCLES / 2, 0);
     test_handover();
+    test_stop_window();
+    test_fw_withdraw(1);
+    test_stop_apply();
     repeat (8) tick();
 
     if (code.dirty_any) fail("dirty at the end");
@@ -1306,6 +1418,8 @@ module gly_upd_bench
     if (late_closes == 0) fail("no window end with budget left checked");
     if (withdraw_holds == 0) fail("no withdrawn firmware request seen");
     if (fw_overtakes == 0) fail("no firmware write taken ahead of an engine");
+    if (run_ons == 0) fail("no acknowledged window ran on after its request fell");
+    if (pause_holds == 0) fail("no request held back by a pause");
 
     $display(
         "%s: %0d cycles, %0d writes, %0d windows, %0d applications (%0d tracking), %0d order checks,",
@@ -1314,6 +1428,8 @@ module gly_upd_bench
     $display("%s: %0d dones, %0d clamps, %0d ack drops, %0d withdrawals, %0d applies, %0d errors",
              name, dones, clamps, ack_drops, withdrawals, apply_dones, errors);
     $display("%s: %0d firmware writes taken ahead of an engine", name, fw_overtakes);
+    $display("%s: %0d windows ran on after their request fell, %0d pauses held", name, run_ons,
+             pause_holds);
     $display("%s: %0d limited applications, %0d window ends with budget left checked", name,
              limited_applications, late_closes);
     finished = 1;
