@@ -607,7 +607,7 @@ module gly_upd_bench
       if (req) fail("request not withdrawn");
       else if (!prev_ack) withdrawals++;
     end
-    if (prev_req && !prev_want && prev_keep) run_ons++;
+    if (prev_req && !prev_want && prev_keep && req) run_ons++;
 
     // a paused master sees no hold without a request
     if (prev_master_pause && !prev_req && code.hold) fail("command hold while paused");
@@ -1306,6 +1306,10 @@ module gly_upd_bench
     master_pause = 0;
     restore_percent = 0;
     drop_permille   = 0;
+    // A request held from the random phase may have had its done already, and
+    // the block answers a held request once, so the master asks afresh.
+    master_req = 0;
+    tick();
     train_until_clean(0);
     if (apply_pending) apply_and_wait();
   endtask
@@ -1428,8 +1432,8 @@ module gly_upd_bench
     $display("%s: %0d dones, %0d clamps, %0d ack drops, %0d withdrawals, %0d applies, %0d errors",
              name, dones, clamps, ack_drops, withdrawals, apply_dones, errors);
     $display("%s: %0d firmware writes taken ahead of an engine", name, fw_overtakes);
-    $display("%s: %0d windows ran on after their request fell, %0d pauses held", name, run_ons,
-             pause_holds);
+    $display("%s: %0d clocks of acknowledged windows after their request fell, %0d pauses held",
+             name, run_ons, pause_holds);
     $display("%s: %0d limited applications, %0d window ends with budget left checked", name,
              limited_applications, late_closes);
     finished = 1;
