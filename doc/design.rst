@@ -147,17 +147,115 @@ One sweep position of the read eye goes through the units as follows.
 5. At the last read of each pass the per-lane counts go to ``gly_eye``, which
    takes the majority over the passes and updates each lane's widest run.
 
+Read loop
+---------
+
+The read loop in ``gly_trk_pi`` visits one lane per cycle. A visit reads the
+lane's phase and settle sum from two ``gly_ram_sp`` banks and its group's rate
+from registers, and takes the group's votes from ``gly_trk_vote``. The rate
+advance over the pass interval, the rate times the age of the votes and the
+vote difference times ``DET_GAIN`` are three multiplies in one stage. The next
+stage forms the prediction and the measurement, the one after it the
+innovation, and the phase update and the write-back follow in the fifth. The
+write always meets the other bank, because groups start an even number of
+cycles into the pass and lanes alternate banks.
+
+After the last lane of a group the group stages take over: the innovation
+sum times the reciprocal of the full-lane count, the new rate, the rate times
+the lead, and the rounding of the four or eight targets, one stage each. The
+group's targets then go to a four-entry queue, whose space a group reserves
+when its visit starts, so the pipeline never stalls. Each entry carries the
+step limit of the pass that wrote it. ``gly_trk`` adds half the pass interval
+to ``LEAD`` in a register, so the lead multiply sees one 16-bit operand.
+
+``gly_trk_vote`` counts votes per (rank, lane) in two stages (popcount, then
+accumulate) and stops adding once a collection is full. It keeps the clock of
+the collection's middle and restarts a lane whose active code changes, so a
+collection never mixes two codes. A visit restarts only full lanes.
+
 Settle
 ------
 
-``gly_trk`` runs the settle rounds. It requests vote jobs one rank at a time
-and counts the reads of the round, waits for the compare to drain, starts a
-settle pass of the read loop and then leaves the window to the sequencer. The
-read loop datapath in ``gly_trk_pi`` makes the lane decision, keeps the last
-move of every (rank, lane) and whether it repeated the one before, and flags a
-lane that travels. The round counter and the count of quiet rounds stay in
-``gly_trk``. After the rounds a hand-off pass of the same datapath writes the
-rounded phase of every lane, with the lead product forced to zero.
+``gly_trk`` runs the settle rounds. It requests vote jobs one rank at a time,
+counts the reads of the round, waits for the compare to drain and starts a
+settle pass, then leaves the window to the sequencer. The round counter
+selects the rounds that hold the rates, the round that clears the settle sum
+and the round that checks it. After the rounds a pass runs before each
+oscillator window, so the read targets applied there are fresh. Tracking then
+starts from the loop state as settle left it, and a restart keeps the rates
+and predicts each phase over the stop.
+
+Read loop budget
+----------------
+
+The budget is taken for the tracking ramp of one step per 4,000 clocks,
+grants on a fixed grid of 8,000 clocks, jitter spread evenly over three steps
+and drawn once per lane and burst, and 0.04 reads per clock per rank, with
+the settings of "Read loop" in the interface specification (``INTERVAL``
+1024, ``VOTES`` 8, ``KP_SHIFT`` 1, ``KR_SHIFT`` 7, ``DET_GAIN`` 48,
+``DIR_MIN`` 4, ``LEAD`` 8,000).
+
+A read gives about eight transitions per lane, and every vote of one burst
+comes from the same jitter draw, so a collection of 256 votes holds about 32
+independent draws and takes about 800 clocks, which leaves every lane full at
+nearly every pass. Each draw tells on which side of the code the jittered
+edge fell, which gives a measurement with a sigma of ``3 / sqrt(32)``, 0.53
+step. The phase takes half the innovation (``KP_SHIFT`` 1), which leaves
+about 0.31 step of phase noise, and the group rate averages the innovations
+of its four or eight lanes.
+
+The worst case is a ramp that starts just after a window. By the next window
+the centre has moved two steps, and a code that this window does not move by
+two keeps the shortfall for good. A code rests on the code nearest its phase,
+up to half a step either side of its centre, so a code that rests below the
+centre of a rising ramp needs a target two steps above it. That holds while
+the sum below stays under one step.
+
+=============================================  =======
+Term at the first window after the ramp start  Steps
+=============================================  =======
+offset of the code before the ramp             0.50
+phase lag at the apply, with the target's age  0.51
+rounding of the target                         -0.50
+three sigma of phase noise                     0.95
+lead from the rate estimate                    -0.72
+sum                                            0.74
+=============================================  =======
+
+The rounding is the mean gain of the rounding toward the rate, which is half
+a step once the lead passes ``DIR_MIN`` (a quarter step). The sum closes,
+but the noise term is three sigma of a normal spread and the offset before
+the ramp is its worst case, so the lanes in the tail of both still take one
+step at that window and keep an offset below -1. The budget therefore does
+not hold for every lane, and the loop does not meet the tracking target with
+certainty.
+
+The figures come from ``scripts/read_loop_budget.py``, which runs the loop of
+the specification in floating point over a statistical copy of the channel
+(one jitter draw per lane and burst, about eight transitions per burst, reads
+at random times) and the update engine's two-step limit, for groups of four
+lanes. The lag, lead and rounding are means over the lanes at the first
+window after a ramp that starts up to 48 clocks after a grant, and the noise
+is that of the phase over the quiet clocks before the ramp. Over 24 ramps
+(four start phases against the grid, both directions and three positions of
+the centre between two codes) it misses the tracking target on 46 of 1,920
+lanes (2.4 %), with a worst error of 3.50 steps. The other settings tried
+miss on more lanes:
+
+===========================================  ======
+Change from the settings above               Misses
+===========================================  ======
+``VOTES`` 9, ``DIR_MIN`` 8                   173
+``VOTES`` 9                                  136
+``VOTES`` 9, ``KR_SHIFT`` 6                  178
+``VOTES`` 9, ``DIR_MIN`` 2                   169
+``VOTES`` 7                                  110
+``KP_SHIFT`` 0                               122
+===========================================  ======
+
+A grant that comes ``d`` clocks after its 8,000-clock slot costs ``d / 4,000``
+steps that are never recovered, so the budget assumes a controller that
+grants on a fixed grid.
 
 Write loop budget
 -----------------
@@ -250,10 +348,10 @@ follows.
   point by a counter over points and groups, not by a search of the map
   memory.
 * Code readback: the code window read is spread over the APB wait states.
-* Read loop: one lane per cycle through seven stages. The rate times the
-  elapsed clocks and the rate times the lead are multiplies of their own
-  stages, and the lane state sits in two ``gly_ram_sp`` banks, written five
-  clocks after it was read so that the write always meets the other bank.
+* Read loop: one lane per cycle through five stages and one group every
+  four or eight cycles through four more, as "Read loop" describes. No
+  stage has two multiplies in series, and the lead sum is registered in
+  ``gly_trk``.
 * Write loop: one group per cycle through seven stages, with the rate
   advance, the lead and the gain each multiplied in a stage of their own.
 

@@ -644,77 +644,65 @@ The step ends with ``ITEM_FAIL`` when a group failed, otherwise with ``OK``.
 Settle step
 ~~~~~~~~~~~
 
-After the program has run for every enabled rank, the settle step refines the
-read codes of all enabled ranks together with edge votes on the block's own
-reads, and then corrects their write codes from the oscillator. It removes the
-drift that built up while later ranks trained and brings the write loop's
-counts up to date.
+After the program has run for every enabled rank, the settle step runs the
+tracking read loop (see "Read loop") on the block's own reads, one training
+window per round, and then corrects the write codes from the oscillator. It
+removes the drift that built up while later ranks trained, follows a drift
+that is under way, and hands its phase and rate estimates to tracking.
 
-A vote is taken on every valid transition as defined in "Valid beats and edge
-samples". Votes are kept per (rank, lane), with the rank of a lane taken from
-its group's ``rd_rank``. For a lane, ``E`` is the number of early votes, ``L``
-the number of late votes, ``D = E - L`` and ``T = E + L``.
+Settle starts with the settle initialisation of the read loop for every
+enabled rank and then runs exactly ``SETTLE_CFG.ROUNDS`` rounds (values below
+``2^SETTLE_CHK.CHECK`` act as ``2^CHECK``). Each round clears all votes and
+issues passes of ``TRAFFIC.N`` reads without compare, one pass to each
+enabled rank in turn from the lowest (MRRs to ``PAT_MRA``, or ACT, RDs and
+PRE when ``TRAFFIC.PAT_RD`` is set), until every enabled rank has had at
+least ``SETTLE_CHK.READS`` reads in the round (0 acts as 64, and a pass with
+``N`` of 0 counts as one read). It then waits until every read has been
+compared and four more clocks, and runs one pass of the read loop. In the
+first ``floor(ROUNDS / 4)`` rounds (of the effective ``ROUNDS``) the pass
+leaves every rate unchanged (``R' = R``), so the innovations of the
+acquisition are not taken for drift. The pass writes every read target of
+every enabled rank with the step limit off, and the sequencer applies them in
+a training window, so a code moves to its target in one window. The targets
+carry the tracking lead, because under slow grants a settle target waits for
+its window as long as a tracking target does. The next round starts once no
+code is pending.
 
-Settle starts with the hand-off initialisation of the read loop (see "Read
-loop") for every enabled rank and then goes through rounds. Each round clears
-all votes and issues passes of ``TRAFFIC.N`` reads without compare, one pass
-to each enabled rank in turn from the lowest (MRRs to ``PAT_MRA``, or ACT, RDs
-and PRE when ``TRAFFIC.PAT_RD`` is set), until every enabled rank has had at
-least 64 reads in the round (a pass with ``N`` of 0 counts as one read). It
-then waits until every read has been compared and four more clocks, and
-decides each lane of every enabled rank:
+For the check, every lane keeps the sum ``Z`` of its innovations ``X`` over
+the last ``2^CHECK`` rounds (``Z`` is cleared at the start of round
+``ROUNDS - 2^CHECK + 1``, a round without a measurement adds 0). After the
+last round the step is settled when every lane of every enabled rank has
+``|Z| <= BOUND * 2^(12 + CHECK)``, that is an average innovation of at most
+``BOUND / 16`` fine step. ``BOUND`` should be at least 4.5 times the standard
+deviation of that average when the loop is locked (see "Read loop").
 
-==========================================  ====================================
-Votes of the round                          Lane
-==========================================  ====================================
-``T >= 16`` and ``4 D >= T``                moves one fine step up
-``T >= 16`` and ``-4 D >= T``               moves one fine step down
-otherwise                                   keeps its code
-==========================================  ====================================
+After the last round the read loop runs its tracking passes (every
+``TRK_CFG.INTERVAL`` clocks, as in tracking, with the step limit off), so the
+read targets stay fresh while the write codes are corrected. Every enabled
+rank that has an oscillator baseline is measured twice, each time followed by
+a training window that applies its write targets and the read targets
+pending (see "Write loop"). Without such a rank one training window applies
+the read targets. Settle then ends and tracking starts with the phases and
+rates that settle left. The read loop is not initialised again.
 
-A lane never moves below 0 or above ``CODE_MAX``. A lane that moves the same
-way in three rounds in a row is still travelling toward its centre. A lane
-that sits next to its centre, or follows drift of less than a step in three
-rounds, moves at most twice in a row in one direction and does not travel.
+===================================  ============  ===========================
+Check after the last round           Result        Report
+===================================  ============  ===========================
+every lane within ``BOUND``          settled       none
+some lane over ``BOUND``             not settled   ``IRQ_STATUS.ITEM_FAIL``,
+                                                   ``FAIL_INFO`` with step 0
+===================================  ============  ===========================
 
-In the same visit the read loop's estimate of the lane is updated as in
-tracking, except that the condition on ``A0`` does not apply and the
-measurement is taken half a step from the lane's new code ``A'`` (``A`` plus
-its move) on the side its votes lean to: ``M = A' * 2^16 + 2^15`` when
-``D > 0``, ``A' * 2^16 - 2^15`` when ``D < 0`` and ``A' * 2^16`` otherwise.
-``KP_SHIFT`` scales the votes of a tracking interval and does not fit those of
-one round, so only their sign is used. A travelling lane restarts its estimate
-instead (``P' = A' * 2^16``, ``R' = 0``), so that its steps toward the centre
-are not taken for drift. ``A0`` takes the new code. The new read codes are
-written as shadow codes and the sequencer applies them in a training window.
-The next round starts once no code is pending.
+``ROUNDS`` covers the acquisition and the check. A lane's detector saturates
+at ``DET_GAIN / 16`` steps, and its phase takes the share ``2^-KP_SHIFT`` of
+the innovation in each round, so ``ROUNDS`` must cover the rounds that bring
+the largest expected offset under one step, the ``floor(ROUNDS / 4)`` rounds
+without rate learning among them, plus the ``2^CHECK`` rounds of the check.
 
-The rounds end after the eighth round in a row in which no lane travelled, or
-after ``SETTLE_CFG.ROUNDS`` rounds (values below 8 act as 8). A hand-off visit
-of every lane then writes the read codes that tracking starts from. It uses
-no votes (``P' = Pp``, ``R' = R``, ``A0' = A``), and its target is
-``floor((P' + 2^15) / 2^16)``, the phase rounded to nearest. Near its centre a
-lane's code rests on either side of it, while the phase averages the
-half-step measurements, so the hand-off code is the better estimate.
-
-Then, with the read codes inside their eyes, every enabled rank that has an
-oscillator baseline is measured twice, each time followed by a training window
-that applies its write targets (see "Write loop"). The first of these windows
-also applies the hand-off read codes. Without such a rank a window of their
-own applies them. Both measurements update the rank's write estimate as in
-tracking. Settle then ends:
-
-==============================================  ============  ===========================
-Rounds ended by                                 Result        Report
-==============================================  ============  ===========================
-eight rounds without a travelling lane          settled       none
-the round limit                                 not settled   ``IRQ_STATUS.ITEM_FAIL``,
-                                                              ``FAIL_INFO`` with step 0
-==============================================  ============  ===========================
-
-Tracking starts the read loop afresh. Over the few quiet rounds a lane's rate
-is known too roughly to extrapolate its code, whether by ``LEAD`` in tracking
-or by part of it at hand-off.
+A restart of tracking (``CTRL.TRK_EN`` set again after tracking stopped, see
+"Stopping and restart") goes through settle in the same way. Its initialisation
+keeps the rates and carries each phase over the stop, so a drift under way is
+followed from the first round, whatever the grant rate.
 
 Settle counts as a step for the step timeout and for ``CTRL.ABORT``. On
 either, a job of the settle step that is running is stopped, shadow writes
@@ -744,60 +732,135 @@ Read loop
 '''''''''
 
 Votes are counted from every valid beat of every rank, which in service means
-the controller's own traffic. For every (rank, lane) the loop keeps a phase
-``P`` in units of ``2^-16`` fine step, a rate ``R`` in units of ``2^-24`` fine
-step per clock, and the active read code ``A0`` at its previous visit. The
-hand-off initialisation sets ``P`` to the active read code times ``2^16``,
-``R`` to 0 and ``A0`` to the active code, and clears the votes. It runs at the
-start of settle and again at the start of tracking.
+the controller's own traffic. A vote is taken on every valid transition as
+defined in "Valid beats and edge samples", per (rank, lane), with the rank of
+a lane taken from its group's ``rd_rank``. ``E`` is the number of early votes
+and ``L`` the number of late votes of a lane's current collection,
+``D = E - L`` and ``T = E + L``.
 
-Each pass starts ``TRK_CFG.INTERVAL`` clocks after the start of the previous
-one (0 turns the read loop off), or as soon as the previous pass and its
-shadow writes have ended when that takes longer. A pass visits every lane of
-every enabled rank in turn. A visit takes the lane's votes of every clock up
-to two clocks before it and clears them, so each lane's votes span the time
-since its previous visit. The votes saturate at ``D`` from -8192 to 8191 and
-``T`` at 16383. ``dt`` is the number of clocks from the start of the loop's
-previous pass (tracking, settle round, hand-off visit or initialisation) to the
-start of this one, saturated at 65535.
+A collection takes exactly one measurement's worth of votes. The votes of a
+clock are added to a lane while its ``T`` is below ``2^VOTES`` at the start of
+that clock (``TRK_LOOP.VOTES``, 4 to 12, and ``SETTLE_CHK.VOTES`` from the
+start of the first settle round to the end of the last one's window), and
+the lane is full from the clock in which ``T`` reaches ``2^VOTES``, so a full lane has ``T`` from ``2^VOTES``
+to ``2^VOTES + 15``. ``H`` is the low 16 bits of the clock count of the clock
+in which ``T`` first reached ``2^(VOTES - 1)``, the middle of the collection. A
+collection is cleared (``D``, ``T`` and ``H`` restart from the next clock's
+votes) when the lane's active read code changes, when a visit takes a full
+lane's votes, at the start of every settle round and at the settle
+initialisation.
+
+For every (rank, lane) the loop keeps a phase ``P`` in units of ``2^-16`` fine
+step, and for every (rank, group) a rate ``R`` in units of ``2^-24`` fine step
+per clock. Drift follows the group's DQS path, so the rate is shared by the
+lanes of a group. The settle initialisation sets ``P`` to the active read code
+times ``2^16`` and clears the votes and ``Z``. It sets ``R`` to 0 in the settle
+step of a program started by ``CTRL.START`` and keeps ``R`` when settle runs for
+a restart of tracking. The initialisation of a restart sets ``P`` to ``Pp``
+(below) with ``dt`` the time since the loop's last pass, so the drift during
+the stop is carried over instead of being taken up by the rate. When tracking
+starts without the settle step (``CTRL.SETTLE_EN`` 0), the initialisation runs
+at the start of tracking. In both cases the initialisation counts as a restart
+(keeping ``R`` and predicting ``P``) when an initialisation has already run
+since the last ``CTRL.START`` or reset.
+
+A pass visits every lane of every enabled rank in turn, one (rank, group)
+after the other. In tracking, and after the rounds of settle, a pass starts
+``TRK_CFG.INTERVAL`` clocks after the start of the previous one (0 turns the
+read loop off), or as soon as the previous pass and its shadow writes have
+ended when that takes longer. It runs whether or not votes came, so every
+target is rewritten at each interval, and a phase keeps advancing by its rate
+through a gap in the traffic. ``t`` is the clock count at the start of the
+pass and ``dt`` the number of clocks from the start of the loop's previous
+pass (or the settle initialisation) to ``t``, saturated at 65535. A visit
+takes the lane's collection as it stood two clocks before the visit.
 
 At its visit each lane, with active read code ``A``, is updated as follows.
-All divisions by powers of two round toward minus infinity.
+All divisions by powers of two round toward minus infinity, and ``R`` is the
+group's rate before this pass.
 
 ============  ================================================================
 Quantity      Value
 ============  ================================================================
 ``Pp``        ``P + floor(R * dt / 2^8)``
-``M``         ``A * 2^16 + floor(D * 2^16 / 2^KP_SHIFT)``, the second term
-              limited to ``+-2^17``
-``X``         ``M - Pp`` when ``T >= 16`` and ``A = A0``, otherwise 0
-``P'``        ``Pp + floor(X / 2)``, limited to ``+-(2^(CODE_W + 17) - 1)``
-``R'``        ``R + floor(X * 2^8 / 2^KI_SHIFT)``, limited to ``+-(2^19 - 1)``
-``A0'``       ``A``
-target        ``floor((P' + floor(R' * LEAD / 2^8) + 2^15) / 2^16)``
+``age``       ``(t - H) mod 2^16``, read as a signed 16-bit number
+``M``         ``A * 2^16 + floor(D * DET_GAIN * 2^12 / 2^VOTES)``
+``X``         ``M - Pp + floor(R * age / 2^8)`` when the lane is full,
+              otherwise 0
+``P'``        ``Pp + floor(X / 2^KP_SHIFT)``, limited to
+              ``+-(2^(CODE_W + 17) - 1)``
 ============  ================================================================
 
-``P'``, ``R'`` and ``A0'`` replace the lane's state. The targets of the four or
-eight lanes of a group are written as one shadow write of read codes, for
-every enabled rank. A visit whose votes span a window in which the lane's code
-changed (``A`` differs from ``A0``) only advances the phase, because its votes
-mix two codes. The vote term is limited to two steps, because beyond its
-jitter a lane's votes saturate and a larger term only widens the loop's swing.
+``DET_GAIN`` (``TRK_LOOP``, four fraction bits) is the detector's slope. Under
+a jitter spread evenly over ``+-J`` steps, a lane offset by ``x`` steps from
+its centre has ``D / T`` of about ``x / J``, so ``DET_GAIN`` should be
+``16 J``, 48 for three steps. Because every measurement has the same number
+of votes, the loop gain does not follow the traffic. The prediction of a full
+lane is taken back to ``H``, so the age of its votes adds no lag.
 
-``2^KP_SHIFT`` scales the vote difference of one interval to fine steps. It
-should be about the number of transitions that a lane sees in one interval
-times ``2 / (2 J + 1)`` for a jitter of ``+-J`` steps. ``KI_SHIFT`` sets the
-rate gain and should be about ``log2(INTERVAL) + 4``. The tracking tests run
-the loop with 0.04 reads per clock per rank, ``INTERVAL`` 1024, ``KP_SHIFT`` 6,
-``KI_SHIFT`` 14 and ``LEAD`` 8,000. With these settings, under a ramp of one
-step per 4,000 clocks with grants every 8,000 clocks, the read error still
-exceeds the tracking target of three steps on some lanes. A code handed over
-on its centre is still the drift of one grant interval behind its target after
-the first window, and the loop cannot remove that offset later.
+After the last lane of a (rank, group), with ``n`` the number of its full
+lanes and ``S`` the sum of their ``X``, the group's rate and the targets of
+its lanes are:
+
+============  ================================================================
+Quantity      Value
+============  ================================================================
+``R'``        ``R + floor(S * Q(n) / 2^(KR_SHIFT + 8))`` when ``n > 0``,
+              otherwise ``R``, limited to ``+-(2^19 - 1)``
+``U``         ``LEAD + floor(INTERVAL / 2)``, limited to 65535
+``F``         ``floor(R' * U / 2^8)``
+``V``         ``P' + F`` of each lane
+target        ``floor((V + 2^16 - 1) / 2^16)`` when ``F >= DIR_MIN * 2^12``,
+              ``floor(V / 2^16)`` when ``F <= -DIR_MIN * 2^12``,
+              ``floor((V + 2^15) / 2^16)`` otherwise or when ``DIR_MIN`` is 0
+============  ================================================================
+
+``Q(n)`` is the reciprocal of ``n`` in eight fraction bits: 256, 128, 85, 64,
+51, 43, 37 and 32 for ``n`` from 1 to 8, so the rate follows the mean
+innovation of the group's full lanes. A target is applied up to one interval
+after its pass, so it aims half an interval beyond ``LEAD``. Once the lead
+``F`` is at least ``DIR_MIN`` sixteenths of a step, the target rounds toward
+the rate, which keeps a code at or ahead of its estimate. ``P'`` replaces the
+lane's phase and ``R'`` the group's rate. In settle rounds, ``Z`` of the lane
+adds ``X``.
+
+The targets of the four or eight lanes of a group are written as one shadow
+write of read codes, for every enabled rank, whatever the lanes' votes. A
+write from a tracking pass is step-limited (``limit`` 1), a write from settle
+is not (``limit`` 0), so the window that applies it moves a settle target in
+full whatever its type.
 
 When ``INTERVAL`` exceeds the length of a pass and the shadow port takes every
 write at once, the read target of a (rank, group) is at most
 ``INTERVAL + RANKS * LANES + 16`` clocks old when a window applies it.
+
+The loop is specified for these settings, the reset values of ``TRK_LOOP``
+and ``SETTLE_CHK``, with about 0.04 controller reads per clock per rank. The
+design description gives their budget.
+
+=====================  =====
+Field                  Value
+=====================  =====
+``TRK_CFG.INTERVAL``   1024
+``TRK_LOOP.VOTES``     8
+``TRK_LOOP.KP_SHIFT``  1
+``TRK_LOOP.KR_SHIFT``  7
+``TRK_LOOP.DET_GAIN``  48
+``TRK_LOOP.DIR_MIN``   4
+``TRK_PRED.LEAD``      8,000
+``SETTLE_CFG.ROUNDS``  16
+``SETTLE_CHK.CHECK``   2
+``SETTLE_CHK.BOUND``   24
+``SETTLE_CHK.READS``   64
+``SETTLE_CHK.VOTES``   8
+=====================  =====
+
+A read gives a lane about eight votes, all from one jitter draw. With these
+settings a collection holds about 32 draws, and a locked lane's
+average innovation over the four rounds of the check has a deviation of about
+0.31 step, so ``BOUND`` 24 (1.5 steps) is 4.8 times that deviation.
+``TRK_CFG`` bits 3:0 are kept for software that writes them and have no
+effect.
 
 Write loop
 ''''''''''
@@ -867,7 +930,7 @@ A code that settle leaves on its centre is then moved by the full two steps at
 the first tracking window, which leaves it between 0 and 2 steps ahead of the
 centre when the rate is known.
 
-``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop too, and suits it when it
+``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop, and suits it when it
 is about ``log2`` of a rank's measurement period plus 3. ``G`` converts a
 count difference into fine steps with 8 fraction bits (64 at four counts per
 fine step).
@@ -944,8 +1007,8 @@ Tracking status
 Bits   Field       Meaning
 =====  ==========  =====================================================
 1:0    STATE       0 idle, 1 baseline measurement, 2 settle, 3 tracking
-2      SETTLE_OK   last settle ended after eight rounds without a
-                   travelling lane
+2      SETTLE_OK   every lane was within ``SETTLE_CHK.BOUND`` at the
+                   check of the last settle
 3      OSC_REJECT  an oscillator count failed the check since the last
                    ``CTRL.START`` or reset (sticky)
 7:4    BASELINE    bit r: rank r has an oscillator baseline
@@ -1043,7 +1106,7 @@ Access rules
 * A read or write of an unmapped address, and a write to a read-only register,
   completes with ``pslverr`` and has no effect.
 * While ``STATUS.BUSY`` or ``STATUS.TRACKING`` is 1, a write to any
-  configuration register (``TRAFFIC`` to ``TRK_PRED``, the program, the
+  configuration register (``TRAFFIC`` to ``SETTLE_CHK``, the program, the
   table, the lane registers, the code window) completes with ``pslverr`` and
   has no effect. ``CTRL`` and ``IRQ_*`` stay writable.
 * ``CTRL.START`` while busy, tracking or stuck completes with ``pslverr`` and
@@ -1111,8 +1174,8 @@ Address      Name                   Type  Fields
                                           [27:24] GAP (reset 1)
 0x004C       ``GATE_PATTERN``       RW    bit i: DQS expected at beat i of the
                                           window that starts at the preamble
-0x0050       ``TRK_CFG``            RW    [3:0] KP_SHIFT, [7:4] KI_SHIFT,
-                                          [31:16] INTERVAL
+0x0050       ``TRK_CFG``            RW    [3:0] spare (no effect),
+                                          [7:4] KI_SHIFT, [31:16] INTERVAL
 0x0054       ``TRK_OSC``            RW    [15:0] PERIOD, [31:16] WAIT
 0x0058       ``TRK_GAIN``           RW    [15:0] signed gain, 8 fraction bits
 0x005C       ``SETTLE_CFG``         RW    [7:0] ROUNDS
@@ -1126,6 +1189,15 @@ Address      Name                   Type  Fields
 0x0088       ``TRK_PRED``           RW    [15:0] LEAD (clocks, reset 4500),
                                           [31:16] OSC_BOUND (counts, reset 0,
                                           0 turns the check off)
+0x0094       ``TRK_LOOP``           RW    [3:0] VOTES (reset 8),
+                                          [7:4] KP_SHIFT (reset 1),
+                                          [11:8] KR_SHIFT (reset 7),
+                                          [23:16] DET_GAIN (reset 48),
+                                          [31:24] DIR_MIN (reset 4)
+0x0098       ``SETTLE_CHK``         RW    [2:0] CHECK (reset 2),
+                                          [15:8] BOUND (reset 24),
+                                          [23:16] READS (reset 64),
+                                          [27:24] VOTES (reset 8)
 0x00A0-00AC  ``STEP_STATUS[rank]``  RO    entry e in [4e+2:4e], step status
 0x00B0-00BC  ``GROUP_FAIL[rank]``   RO    bit g: group g failed in the last run
 0x0100-013F  ``PROG[e]``            RW    word 0: [3:0] TYPE, [12:8] ENTRY_START,

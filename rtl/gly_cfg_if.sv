@@ -71,7 +71,15 @@ interface gly_cfg_if #(
   logic [TBL_IDX_W:0] trk_osc_read_cnt;
   logic [15:0] trk_lead;
   logic [15:0] trk_osc_bound;
+  logic [3:0] trk_votes;
+  logic [3:0] trk_kr_shift;
+  logic [7:0] trk_det_gain;
+  logic [7:0] trk_dir_min;
   logic [7:0] settle_rounds;
+  logic [2:0] settle_check;
+  logic [7:0] settle_bound;
+  logic [7:0] settle_reads;
+  logic [3:0] settle_votes;
 
   modport regs(
       output start, abort, apply, trk_en, settle_en, rank_en,
@@ -83,8 +91,8 @@ interface gly_cfg_if #(
       output gate_reads, gate_pat_len, gate_pre_beats, gate_fraction, gate_pattern, gate_gap,
       output trk_kp_shift, trk_ki_shift, trk_interval, trk_osc_period, trk_osc_wait, trk_wr_gain,
       output trk_osc_start_idx, trk_osc_start_cnt, trk_osc_read_idx, trk_osc_read_cnt,
-      output trk_lead, trk_osc_bound,
-      output settle_rounds
+      output trk_lead, trk_osc_bound, trk_votes, trk_kr_shift, trk_det_gain, trk_dir_min,
+      output settle_rounds, settle_check, settle_bound, settle_reads, settle_votes
   );
 
   modport unit(
@@ -97,8 +105,8 @@ interface gly_cfg_if #(
       input gate_reads, gate_pat_len, gate_pre_beats, gate_fraction, gate_pattern, gate_gap,
       input trk_kp_shift, trk_ki_shift, trk_interval, trk_osc_period, trk_osc_wait, trk_wr_gain,
       input trk_osc_start_idx, trk_osc_start_cnt, trk_osc_read_idx, trk_osc_read_cnt,
-      input trk_lead, trk_osc_bound,
-      input settle_rounds
+      input trk_lead, trk_osc_bound, trk_votes, trk_kr_shift, trk_det_gain, trk_dir_min,
+      input settle_rounds, settle_check, settle_bound, settle_reads, settle_votes
   );
 
 endinterface

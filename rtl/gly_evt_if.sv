@@ -66,7 +66,7 @@ interface gly_evt_if #(
               output map_we, map_rank, map_group, map_point, map_data);
   modport upd(output dirty, win_active, ev_ack_drop, ev_clamp, ev_apply_done);
   modport cmp(output lat_we, lat_rank, lat_value, mrr_value);
-  modport trk(output trk_status, ev_osc_reject);
+  modport trk(output trk_status, ev_osc_reject, input res_we, res_rank, res_kind, res_lane, res_data);
   modport regs(
       input busy, tracking, stuck, prog_idx, cur_rank, cur_step, step_end, step_status,
       input prog_end, ev_item_fail, ev_step_fail, ev_timeout, ev_aborted, ev_stuck, fail_info,

@@ -66,6 +66,8 @@ package gly_pkg;
   localparam logic [APB_AW-1:0] REG_TRK_STATUS = 16'h0080;
   localparam logic [APB_AW-1:0] REG_TRK_RANGES = 16'h0084;
   localparam logic [APB_AW-1:0] REG_TRK_PRED = 16'h0088;
+  localparam logic [APB_AW-1:0] REG_TRK_LOOP = 16'h0094;
+  localparam logic [APB_AW-1:0] REG_SETTLE_CHK = 16'h0098;
   localparam logic [APB_AW-1:0] REG_STEP_STATUS = 16'h00A0;
   localparam logic [APB_AW-1:0] REG_GROUP_FAIL = 16'h00B0;
   localparam logic [APB_AW-1:0] REG_PROG_BASE = 16'h0100;

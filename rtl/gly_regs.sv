@@ -46,6 +46,8 @@ module gly_regs
   localparam logic [WORD_W-1:0] WORD_TRK_STATUS = REG_TRK_STATUS[7:2];
   localparam logic [WORD_W-1:0] WORD_TRK_RANGES = REG_TRK_RANGES[7:2];
   localparam logic [WORD_W-1:0] WORD_TRK_PRED = REG_TRK_PRED[7:2];
+  localparam logic [WORD_W-1:0] WORD_TRK_LOOP = REG_TRK_LOOP[7:2];
+  localparam logic [WORD_W-1:0] WORD_SETTLE_CHK = REG_SETTLE_CHK[7:2];
   localparam logic [WORD_W-1:0] WORD_STEP_STATUS = REG_STEP_STATUS[7:2];
   localparam logic [WORD_W-1:0] WORD_GROUP_FAIL = REG_GROUP_FAIL[7:2];
 
@@ -143,7 +145,7 @@ module gly_regs
           dec_mapped   = 1'b1;
           dec_writable = 1'b1;
         end
-        WORD_TRK_RANGES, WORD_TRK_PRED: begin
+        WORD_TRK_RANGES, WORD_TRK_PRED, WORD_TRK_LOOP, WORD_SETTLE_CHK: begin
           dec_mapped   = 1'b1;
           dec_writable = 1'b1;
           dec_config   = 1'b1;

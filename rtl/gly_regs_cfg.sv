@@ -38,6 +38,8 @@ module gly_regs_cfg
   localparam logic [WORD_W-1:0] WORD_LATENCY = REG_LATENCY[7:2];
   localparam logic [WORD_W-1:0] WORD_TRK_RANGES = REG_TRK_RANGES[7:2];
   localparam logic [WORD_W-1:0] WORD_TRK_PRED = REG_TRK_PRED[7:2];
+  localparam logic [WORD_W-1:0] WORD_TRK_LOOP = REG_TRK_LOOP[7:2];
+  localparam logic [WORD_W-1:0] WORD_SETTLE_CHK = REG_SETTLE_CHK[7:2];
 
   // parameter words from TRAFFIC to VREF_LIST
   localparam int P_TRAFFIC = 0;
@@ -61,6 +63,10 @@ module gly_regs_cfg
 
   localparam logic [APB_DW-1:0] TRK_RANGES_MASK = 32'h07FF_07FF;
   localparam logic [APB_DW-1:0] TRK_PRED_RESET = 32'h0000_1194;
+  localparam logic [APB_DW-1:0] TRK_LOOP_MASK = 32'hFFFF_0FFF;
+  localparam logic [APB_DW-1:0] TRK_LOOP_RESET = 32'h0430_0718;
+  localparam logic [APB_DW-1:0] SETTLE_CHK_MASK = 32'h0FFF_FF07;
+  localparam logic [APB_DW-1:0] SETTLE_CHK_RESET = 32'h0840_1802;
   localparam logic [APB_DW-1:0] LATENCY_MASK = 32'h0000_03FF;
 
   function automatic logic [APB_DW-1:0] param_mask(int index);
@@ -163,6 +169,8 @@ module gly_regs_cfg
   logic [PARAM_WORDS-1:0][APB_DW-1:0] param_q;
   logic [APB_DW-1:0] trk_ranges_q;
   logic [APB_DW-1:0] trk_pred_q;
+  logic [APB_DW-1:0] trk_loop_q;
+  logic [APB_DW-1:0] settle_chk_q;
   logic [RANKS-1:0][LAT_W-1:0] latency_q;
   logic page_write;
 
@@ -175,6 +183,8 @@ module gly_regs_cfg
       end
       trk_ranges_q <= '0;
       trk_pred_q <= TRK_PRED_RESET;
+      trk_loop_q <= TRK_LOOP_RESET;
+      settle_chk_q <= SETTLE_CHK_RESET;
       latency_q <= '0;
     end else begin
       for (int i = 0; i < PARAM_WORDS; i++) begin
@@ -187,6 +197,12 @@ module gly_regs_cfg
       end
       if (page_write && (word == WORD_TRK_PRED)) begin
         trk_pred_q <= merge(trk_pred_q, wdata, write_mask);
+      end
+      if (page_write && (word == WORD_TRK_LOOP)) begin
+        trk_loop_q <= merge(trk_loop_q, wdata, write_mask & TRK_LOOP_MASK);
+      end
+      if (page_write && (word == WORD_SETTLE_CHK)) begin
+        settle_chk_q <= merge(settle_chk_q, wdata, write_mask & SETTLE_CHK_MASK);
       end
       for (int r = 0; r < RANKS; r++) begin
         if (evt.lat_we && (int'(evt.lat_rank) == r)) begin
@@ -224,7 +240,6 @@ module gly_regs_cfg
   assign cfg.gate_fraction = param_q[P_GATE_CFG][23:16];
   assign cfg.gate_gap = param_q[P_GATE_CFG][27:24];
   assign cfg.gate_pattern = param_q[P_GATE_PATTERN];
-  assign cfg.trk_kp_shift = param_q[P_TRK_CFG][3:0];
   assign cfg.trk_ki_shift = param_q[P_TRK_CFG][7:4];
   assign cfg.trk_interval = param_q[P_TRK_CFG][31:16];
   assign cfg.trk_osc_period = param_q[P_TRK_OSC][15:0];
@@ -237,6 +252,15 @@ module gly_regs_cfg
   assign cfg.trk_osc_read_cnt = trk_ranges_q[26:21];
   assign cfg.trk_lead = trk_pred_q[15:0];
   assign cfg.trk_osc_bound = trk_pred_q[31:16];
+  assign cfg.trk_votes = trk_loop_q[3:0];
+  assign cfg.trk_kp_shift = trk_loop_q[7:4];
+  assign cfg.trk_kr_shift = trk_loop_q[11:8];
+  assign cfg.trk_det_gain = trk_loop_q[23:16];
+  assign cfg.trk_dir_min = trk_loop_q[31:24];
+  assign cfg.settle_check = settle_chk_q[2:0];
+  assign cfg.settle_bound = settle_chk_q[15:8];
+  assign cfg.settle_reads = settle_chk_q[23:16];
+  assign cfg.settle_votes = settle_chk_q[27:24];
   assign cfg.latency = latency_q;
 
   for (genvar p = 0; p < VREF_POINTS; p++) begin : g_vref_list
@@ -399,6 +423,12 @@ module gly_regs_cfg
     end
     if (word == WORD_TRK_PRED) begin
       page_word = trk_pred_q;
+    end
+    if (word == WORD_TRK_LOOP) begin
+      page_word = trk_loop_q;
+    end
+    if (word == WORD_SETTLE_CHK) begin
+      page_word = settle_chk_q;
     end
   end
 

@@ -31,9 +31,8 @@ module gly_trk
   localparam logic [2:0] VOTE_LAG = 3'd4;
 
   // settle rounds
-  localparam int ROUND_READS = 64;
-  localparam int QUIET_ROUNDS = 8;
-  localparam int READS_W = 7;
+  localparam int DEFAULT_READS = 64;
+  localparam int READS_W = 9;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -47,7 +46,7 @@ module gly_trk
     ST_DRAIN,
     ST_PASS,
     ST_WINDOW,
-    ST_HANDOFF,
+    ST_TAIL,
     ST_TRACK,
     ST_STOP
   } state_e;
@@ -74,9 +73,11 @@ module gly_trk
   logic [7:0] round;
   logic [7:0] round_limit;
   logic [READS_W-1:0] round_reads;
-  logic [3:0] quiet;
-  logic settled;
+  logic [READS_W-1:0] reads_goal;
+  logic [7:0] check_rounds;
   logic settle_ok;
+  logic fresh_rates;
+  logic handed;
   logic drained;
   logic [2:0] gap;
   logic abort_stop;
@@ -102,12 +103,23 @@ module gly_trk
   logic vote_clear;
   logic pi_start;
   logic pi_init;
+  logic pi_rate_clear;
+  logic pi_keep;
+  logic pi_rate_hold;
   logic pi_settle;
-  logic pi_handoff;
+  logic pi_sum_clear;
+  logic pi_check;
+  logic pi_limit;
   logic pi_stop;
   logic pi_busy;
-  logic pi_travelled;
-  logic settle_reset;
+  logic pi_over;
+  logic [15:0] vote_clock;
+  logic [15:0] pass_time;
+  logic [16:0] read_lead_sum;
+  logic [15:0] read_lead;
+  logic [RANKS-1:0][LANES-1:0] lane_failed;
+  logic in_rounds;
+  logic [3:0] votes;
   logic osc_start;
   logic osc_store;
   logic [RANK_W-1:0] osc_rank;
@@ -124,6 +136,7 @@ module gly_trk
   logic [4:0] take_group;
   logic [GROUP_BITS-1:0][VOTE_W-1:0] take_diff;
   logic [GROUP_BITS-1:0][VOTE_W-1:0] take_total;
+  logic [GROUP_BITS-1:0][15:0] take_half;
 
   // job port
   logic vote_job;
@@ -144,6 +157,7 @@ module gly_trk
   logic [RANK_W-1:0] pi_rank;
   logic [4:0] pi_group;
   logic [GROUP_BITS-1:0][SHW_W-1:0] pi_value;
+  logic pi_out_limit;
   logic pi_pop;
   logic osc_valid;
   logic [RANK_W-1:0] osc_out_rank;
@@ -156,9 +170,10 @@ module gly_trk
   logic present;
   logic discard;
 
-  // settle needs its quiet rounds before it can end settled
-  assign round_limit = (cfg.settle_rounds < 8'(QUIET_ROUNDS)) ? 8'(QUIET_ROUNDS) : cfg.settle_rounds;
-  assign settled = quiet == 4'(QUIET_ROUNDS);
+  // settle runs at least the rounds of its check
+  assign check_rounds = 8'(1) << cfg.settle_check;
+  assign round_limit = (cfg.settle_rounds < check_rounds) ? check_rounds : cfg.settle_rounds;
+  assign reads_goal = (cfg.settle_reads == '0) ? READS_W'(DEFAULT_READS) : READS_W'(cfg.settle_reads);
   assign osc_ranks = RANKS'(cfg.rank_en) & baseline_valid;
 
   // lowest rank still pending in a settle round or measurement set
@@ -197,9 +212,13 @@ module gly_trk
     vote_job = 1'b0;
     pi_start = 1'b0;
     pi_init = 1'b0;
+    pi_rate_clear = 1'b0;
+    pi_keep = !fresh_rates;
+    pi_rate_hold = 1'b0;
     pi_settle = 1'b0;
-    pi_handoff = 1'b0;
-    settle_reset = 1'b0;
+    pi_sum_clear = 1'b0;
+    pi_check = 1'b0;
+    pi_limit = 1'b0;
     osc_start = 1'b0;
     osc_store = 1'b0;
     osc_rank = pending_rank;
@@ -215,13 +234,15 @@ module gly_trk
           osc_rank   = ctl.baseline_rank;
         end else if (ctl.settle_start) begin
           next_state = ST_INIT;
-          settle_reset = 1'b1;
           pi_start = 1'b1;
           pi_init = 1'b1;
+          pi_rate_clear = fresh_rates;
         end else if (ctl.track) begin
+          // tracking without settle starts the loop from the active codes
           next_state = ST_TRACK;
-          pi_start = 1'b1;
-          pi_init = 1'b1;
+          pi_start = !handed;
+          pi_init = !handed;
+          pi_rate_clear = !handed && fresh_rates;
         end
       end
 
@@ -248,7 +269,7 @@ module gly_trk
       ST_VOTES: begin
         if (job.done) begin
           if (pending != '0) vote_job = 1'b1;
-          else if (round_reads < READS_W'(ROUND_READS)) next_state = ST_REPASS;
+          else if (round_reads < reads_goal) next_state = ST_REPASS;
           else next_state = ST_DRAIN;
         end
       end
@@ -256,8 +277,12 @@ module gly_trk
       ST_DRAIN: begin
         if (drained && (gap == '0)) begin
           next_state = ST_PASS;
-          pi_start   = 1'b1;
-          pi_settle  = 1'b1;
+          pi_start = 1'b1;
+          pi_settle = 1'b1;
+          pi_sum_clear = round == round_limit - check_rounds;
+          pi_check = round == round_limit - 8'd1;
+          // the rate learns only once the phase has been acquired
+          pi_rate_hold = round < (round_limit >> 2);
         end
       end
 
@@ -270,21 +295,20 @@ module gly_trk
       // counts arrive through the first lane of each group.
       ST_WINDOW: begin
         if ((gap == '0) && !code.dirty_any) begin
-          if (!settled && (round < round_limit)) begin
+          if (round < round_limit) begin
             next_state = ST_ROUND;
+          end else if (osc_ranks != '0) begin
+            next_state = ST_SETTLE_OSC;
           end else begin
-            next_state = ST_HANDOFF;
-            pi_start   = 1'b1;
-            pi_handoff = 1'b1;
+            next_state = ST_TAIL;
+            pi_start = 1'b1;
           end
         end
       end
 
-      // read targets half a lead ahead, applied with the oscillator windows
-      ST_HANDOFF: begin
-        if (!pi_busy && !present && (gap == '0)) begin
-          next_state = (osc_ranks != '0) ? ST_SETTLE_OSC : ST_OSC_WINDOW;
-        end
+      // fresh read targets for each oscillator window
+      ST_TAIL: begin
+        if (!pi_busy && !present && (gap == '0)) next_state = ST_OSC_WINDOW;
       end
 
       // two measurements of every rank with a baseline, each applied in a window
@@ -294,14 +318,15 @@ module gly_trk
             osc_start = 1'b1;
             osc_rank  = pending_rank;
           end else begin
-            next_state = ST_OSC_WINDOW;
+            next_state = ST_TAIL;
+            pi_start = 1'b1;
           end
         end
       end
 
       ST_OSC_WINDOW: begin
         if ((gap == '0) && !code.dirty_any) begin
-          if (!osc_second) begin
+          if (!osc_second && (osc_ranks != '0)) begin
             next_state = ST_SETTLE_OSC;
           end else begin
             next_state = ST_IDLE;
@@ -317,6 +342,7 @@ module gly_trk
         end else begin
           if (pass_due && !pi_busy) begin
             pi_start = 1'b1;
+            pi_limit = 1'b1;
           end
           if ((osc_todo != '0) && !osc_busy) begin
             osc_start = 1'b1;
@@ -356,8 +382,9 @@ module gly_trk
       osc_second <= 1'b0;
       round <= '0;
       round_reads <= '0;
-      quiet <= '0;
       settle_ok <= 1'b0;
+      fresh_rates <= 1'b1;
+      handed <= 1'b0;
       drained <= 1'b0;
       gap <= '0;
       abort_stop <= 1'b0;
@@ -377,17 +404,22 @@ module gly_trk
 
       if ((state == ST_IDLE) && ctl.settle_start) begin
         round <= '0;
-        quiet <= '0;
       end else if ((state == ST_PASS) && (next_state == ST_WINDOW)) begin
         round <= round + 8'd1;
-        if (pi_travelled) quiet <= '0;
-        else if (!settled) quiet <= quiet + 4'd1;
       end
+
+      // rates start from zero after a program start, a restart keeps them
+      if (cfg.start) fresh_rates <= 1'b1;
+      else if (pi_init) fresh_rates <= 1'b0;
+
+      // the loop state that settle hands over
+      if (settle_done) handed <= 1'b1;
+      else if ((state == ST_IDLE) && (ctl.track || ctl.settle_start || ctl.baseline)) handed <= 1'b0;
 
       // reads of the current round per rank, a pass of none counts as one
       if (state == ST_ROUND) begin
         round_reads <= READS_W'(cfg.n_reads) + READS_W'(cfg.n_reads == '0);
-      end else if (state == ST_REPASS) begin
+      end else if ((state == ST_REPASS) && (round_reads < reads_goal)) begin
         round_reads <= round_reads + READS_W'(cfg.n_reads) + READS_W'(cfg.n_reads == '0);
       end
 
@@ -400,13 +432,9 @@ module gly_trk
         pending <= osc_ranks;
       end
 
-      if (next_state == ST_HANDOFF) begin
-        settle_ok <= settled;
-      end
-
-      // without oscillator ranks only the window of the hand-off codes is left
-      if ((state == ST_HANDOFF) && (next_state != ST_HANDOFF)) begin
-        osc_second <= next_state == ST_OSC_WINDOW;
+      if ((state == ST_WINDOW) && (next_state != ST_WINDOW) && (next_state != ST_ROUND)) begin
+        settle_ok <= !pi_over;
+        osc_second <= 1'b0;
       end else if ((state == ST_OSC_WINDOW) && (next_state == ST_SETTLE_OSC)) begin
         osc_second <= 1'b1;
       end
@@ -526,7 +554,7 @@ module gly_trk
   assign shw.group = pick_osc ? osc_group : pi_group;
   assign shw.mask  = '1;
   assign shw.value = pick_osc ? osc_value : pi_value;
-  assign shw.limit = mode == MODE_TRACK;
+  assign shw.limit = pick_osc ? (mode == MODE_TRACK) : pi_out_limit;
 
   // handshake and status
   always_ff @(posedge clk) begin
@@ -534,7 +562,7 @@ module gly_trk
       busy <= 1'b0;
     end else begin
       busy <= (next_state inside {ST_BASELINE, ST_INIT, ST_SETTLE_OSC, ST_ROUND, ST_REPASS, ST_VOTES,
-                                  ST_DRAIN, ST_PASS, ST_HANDOFF, ST_STOP}) ||
+                                  ST_DRAIN, ST_PASS, ST_TAIL, ST_STOP}) ||
           ((next_state == ST_TRACK) && activity);
     end
   end
@@ -569,14 +597,51 @@ module gly_trk
     end
   end
 
+  // Settle rounds have fewer reads than a tracking interval, so they fill
+  // smaller collections.
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_rounds <= 1'b0;
+    else if (next_state == ST_ROUND) in_rounds <= 1'b1;
+    else if ((state == ST_WINDOW) && (next_state != ST_WINDOW)) in_rounds <= 1'b0;
+    else if (state == ST_IDLE) in_rounds <= 1'b0;
+  end
+
+  assign votes = in_rounds ? cfg.settle_votes : cfg.trk_votes;
+
+  // lanes that the last read eye failed, from its result writes
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.start) begin
+      lane_failed <= '0;
+    end else if (evt.res_we && !evt.res_kind) begin
+      for (int r = 0; r < RANKS; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          if ((evt.res_rank == RANK_W'(r)) && (evt.res_lane == 8'(l))) begin
+            lane_failed[r][l] <= evt.res_data[29:27] == 3'(LRES_FAILED);
+          end
+        end
+      end
+    end
+  end
+
+  // A read target is applied anywhere up to an interval after its pass, so it
+  // aims half an interval beyond the lead.
+  assign read_lead_sum = {1'b0, cfg.trk_lead} + 17'(cfg.trk_interval >> 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_lead <= '0;
+    else read_lead <= read_lead_sum[16] ? '1 : read_lead_sum[15:0];
+  end
+
   // clocks between the starts of successive passes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pass_clock   <= '0;
       pass_elapsed <= '0;
+      pass_time    <= '0;
     end else if (pi_start) begin
       pass_clock   <= 16'd1;
       pass_elapsed <= pass_clock;
+      pass_time    <= vote_clock;
     end else if (pass_clock != '1) begin
       pass_clock <= pass_clock + 16'd1;
     end
@@ -586,6 +651,7 @@ module gly_trk
       .RANKS(RANKS),
       .GROUPS(GROUPS),
       .GROUP_BITS(GROUP_BITS),
+      .FINE_W(FINE_W),
       .VOTE_W(VOTE_W)
   ) u_vote (
       .clk(clk),
@@ -594,12 +660,16 @@ module gly_trk
       .rd_edge(rd_edge),
       .rd_valid(rd_valid),
       .rd_rank(rd_rank),
+      .code_rd(code.rd),
+      .votes(votes),
       .clear(vote_clear),
       .take(take),
       .take_rank(take_rank),
       .take_group(take_group),
       .take_diff(take_diff),
-      .take_total(take_total)
+      .take_total(take_total),
+      .take_half(take_half),
+      .clock(vote_clock)
   );
 
   gly_trk_pi #(
@@ -613,27 +683,40 @@ module gly_trk
       .rst_n(rst_n),
       .start(pi_start),
       .init(pi_init),
+      .rate_clear(pi_rate_clear),
+      .keep(pi_keep),
+      .rate_hold(pi_rate_hold),
       .settle(pi_settle),
-      .handoff(pi_handoff),
+      .sum_clear(pi_sum_clear),
+      .check(pi_check),
+      .limit(pi_limit),
       .rank_mask(RANKS'(cfg.rank_en)),
       .stop(pi_stop),
-      .settle_reset(settle_reset),
       .kp_shift(cfg.trk_kp_shift),
-      .ki_shift(cfg.trk_ki_shift),
-      .lead(cfg.trk_lead),
+      .kr_shift(cfg.trk_kr_shift),
+      .votes(votes),
+      .det_gain(cfg.trk_det_gain),
+      .dir_min(cfg.trk_dir_min),
+      .check_shift(cfg.settle_check),
+      .bound(cfg.settle_bound),
+      .lead(read_lead),
       .elapsed(pass_elapsed),
+      .pass_time(pass_time),
       .busy(pi_busy),
-      .travelled(pi_travelled),
+      .over(pi_over),
       .take(take),
       .take_rank(take_rank),
       .take_group(take_group),
       .take_diff(take_diff),
       .take_total(take_total),
+      .take_half(take_half),
       .code_rd(code.rd),
+      .failed(lane_failed),
       .out_valid(pi_valid),
       .out_rank(pi_rank),
       .out_group(pi_group),
       .out_value(pi_value),
+      .out_limit(pi_out_limit),
       .out_pop(pi_pop)
   );
 

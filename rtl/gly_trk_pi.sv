@@ -16,17 +16,27 @@ module gly_trk_pi
     // pass control
     input  logic             start,
     input  logic             init,
+    input  logic             rate_clear,
+    input  logic             keep,
+    input  logic             rate_hold,
     input  logic             settle,
-    input  logic             handoff,
+    input  logic             sum_clear,
+    input  logic             check,
+    input  logic             limit,
     input  logic [RANKS-1:0] rank_mask,
     input  logic             stop,
-    input  logic             settle_reset,
     input  logic [      3:0] kp_shift,
-    input  logic [      3:0] ki_shift,
+    input  logic [      3:0] kr_shift,
+    input  logic [      3:0] votes,
+    input  logic [      7:0] det_gain,
+    input  logic [      7:0] dir_min,
+    input  logic [      2:0] check_shift,
+    input  logic [      7:0] bound,
     input  logic [     15:0] lead,
     input  logic [     15:0] elapsed,
+    input  logic [     15:0] pass_time,
     output logic             busy,
-    output logic             travelled,
+    output logic             over,
 
     // votes and active codes
     output logic                                          take,
@@ -34,13 +44,16 @@ module gly_trk_pi
     output logic [           4:0]                         take_group,
     input  logic [GROUP_BITS-1:0][VOTE_W-1:0]             take_diff,
     input  logic [GROUP_BITS-1:0][VOTE_W-1:0]             take_total,
+    input  logic [GROUP_BITS-1:0][      15:0]             take_half,
     input  logic [     RANKS-1:0][ LANES-1:0][CODE_W-1:0] code_rd,
+    input  logic [     RANKS-1:0][ LANES-1:0]             failed,
 
     // group writes
     output logic                             out_valid,
     output logic [    RANK_W-1:0]            out_rank,
     output logic [           4:0]            out_group,
     output logic [GROUP_BITS-1:0][SHW_W-1:0] out_value,
+    output logic                             out_limit,
     input  logic                             out_pop
 );
 
@@ -49,23 +62,23 @@ module gly_trk_pi
   localparam int RATE_FRAC_W = 8;
   localparam int PHASE_W = CODE_W + 2 + FRAC_W;
   localparam int RATE_W = 20;
-  localparam int TERM_W = VOTE_W + FRAC_W + 1;
+  localparam int SUM_W = PHASE_W + 5;
+  localparam int Z_W = SUM_W + 3;
+  localparam int GAIN_W = VOTE_W + 9;
+  localparam int MEAS_W = GAIN_W + 12;
   localparam int PROD_W = RATE_W + 17;
-  localparam int SUM_W = ((PHASE_W > TERM_W) ? PHASE_W : TERM_W) + 3;
-  localparam int STATE_W = PHASE_W + RATE_W + CODE_W;
+  localparam int COUNT_W = $clog2(GROUP_BITS + 1);
+  localparam int GSUM_W = SUM_W + COUNT_W;
+  localparam int QUOT_W = GSUM_W + 9;
+  localparam int STATE_W = PHASE_W + Z_W;
   localparam logic signed [SUM_W-1:0] PHASE_MAX = SUM_W'((1 << (PHASE_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] PHASE_MIN = -PHASE_MAX;
-  localparam logic signed [SUM_W+RATE_FRAC_W-1:0] RATE_MAX =
-      (SUM_W + RATE_FRAC_W)'((1 << (RATE_W - 1)) - 1);
-  localparam logic signed [SUM_W+RATE_FRAC_W-1:0] RATE_MIN = -RATE_MAX;
+  localparam logic signed [QUOT_W-1:0] RATE_MAX = QUOT_W'((1 << (RATE_W - 1)) - 1);
+  localparam logic signed [QUOT_W-1:0] RATE_MIN = -RATE_MAX;
   localparam logic signed [SUM_W-1:0] TARGET_MAX = SUM_W'((1 << (SHW_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] TARGET_MIN = -SUM_W'(1 << (SHW_W - 1));
-  localparam int HALF = 1 << (FRAC_W - 1);
-  localparam logic signed [TERM_W-1:0] VOTE_LIMIT = TERM_W'(2 << FRAC_W);
-
-  // settle
-  localparam int MIN_VOTES = 16;
-  localparam logic [CODE_W-1:0] CODE_MAX = '1;
+  localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1 << (FRAC_W - 1));
+  localparam logic signed [SUM_W-1:0] ALMOST_ONE = SUM_W'((1 << FRAC_W) - 1);
 
   // state memory, even and odd lanes in two banks
   localparam int SLOTS = RANKS * LANES;
@@ -76,7 +89,7 @@ module gly_trk_pi
 
   localparam int FIFO_DEPTH = 4;
   localparam int RESERVE_W = $clog2(FIFO_DEPTH + 1);
-  localparam int ENTRY_W = RANK_W + 5 + GROUP_BITS * SHW_W;
+  localparam int ENTRY_W = 1 + RANK_W + 5 + GROUP_BITS * SHW_W;
 
   typedef struct packed {
     logic                  last;
@@ -88,11 +101,32 @@ module gly_trk_pi
     logic [LANE_IDX_W-1:0] lane;
   } meta_t;
 
+  typedef logic [GROUP_BITS-1:0][PHASE_W-1:0] phases_t;
+
+  // reciprocal of the number of full lanes, eight fraction bits
+  function automatic logic [8:0] reciprocal(logic [COUNT_W-1:0] count);
+    case (int'(count))
+      1: return 9'd256;
+      2: return 9'd128;
+      3: return 9'd85;
+      4: return 9'd64;
+      5: return 9'd51;
+      6: return 9'd43;
+      7: return 9'd37;
+      8: return 9'd32;
+      default: return 9'd0;
+    endcase
+  endfunction
+
   // pass position
   logic issuing;
   logic mode_init;
+  logic mode_keep;
+  logic mode_hold;
   logic mode_settle;
-  logic mode_handoff;
+  logic mode_sum_clear;
+  logic mode_check;
+  logic mode_limit;
   logic even;
   logic [RANK_W-1:0] rank;
   logic [4:0] group;
@@ -108,6 +142,10 @@ module gly_trk_pi
 
   // group registers
   logic [GROUP_BITS-1:0][CODE_W-1:0] codes_q;
+  logic [GROUP_BITS-1:0] failed_q;
+  logic [RANKS-1:0][GROUPS-1:0][RATE_W-1:0] rates;
+  logic [VOTE_W-1:0] full_votes;
+  logic signed [SUM_W-1:0] bound_sum;
 
   // memory
   logic [1:0] bank_en;
@@ -116,101 +154,97 @@ module gly_trk_pi
   logic [STATE_W-1:0] write_state;
   logic [1:0][STATE_W-1:0] bank_rdata;
 
-  // stage 1, state and votes
+  // lane stages
   logic s1_valid;
   meta_t s1_meta;
   logic s2_valid;
   meta_t s2_meta;
   logic signed [PHASE_W-1:0] s2_phase;
+  logic signed [Z_W-1:0] s2_sum;
   logic signed [RATE_W-1:0] s2_rate;
-  logic [CODE_W-1:0] s2_last;
-  logic signed [VOTE_W-1:0] s2_err;
-  logic [VOTE_W-1:0] s2_total;
+  logic signed [VOTE_W-1:0] s2_diff;
+  logic s2_full;
+  logic signed [15:0] s2_age;
   logic [CODE_W-1:0] s2_code;
-
-  // stage 2, settle decision and products
-  logic [VOTE_W-1:0] s2_size;
-  logic s2_one_sided;
-  logic s2_last_up;
-  logic s2_last_down;
-  logic s2_last_run;
-  logic s2_early;
-  logic s2_late;
-  logic s2_up;
-  logic s2_down;
-  logic s2_travel;
-  logic [RANKS-1:0][LANES-1:0] last_up;
-  logic [RANKS-1:0][LANES-1:0] last_down;
-  logic [RANKS-1:0][LANES-1:0] last_run;
-  logic signed [TERM_W-1:0] s2_scaled;
-  logic signed [TERM_W-1:0] s2_vote;
 
   logic s3_valid;
   meta_t s3_meta;
   logic signed [PHASE_W-1:0] s3_phase;
-  logic signed [RATE_W-1:0] s3_rate;
+  logic signed [Z_W-1:0] s3_sum;
   logic signed [PROD_W-1:0] s3_advance;
-  logic signed [TERM_W-1:0] s3_vote;
-  logic s3_counted;
-  logic s3_same;
-  logic s3_restart;
+  logic signed [PROD_W-1:0] s3_aged;
+  logic signed [GAIN_W-1:0] s3_scaled;
+  logic s3_full;
   logic [CODE_W-1:0] s3_code;
-  logic [1:0] s3_move;
 
-  // stage 4, innovation
   logic s4_valid;
   meta_t s4_meta;
   logic signed [SUM_W-1:0] s4_predicted;
   logic signed [SUM_W-1:0] s4_measured;
-  logic signed [RATE_W-1:0] s4_rate;
-  logic s4_use;
-  logic s4_restart;
+  logic signed [Z_W-1:0] s4_sum;
+  logic s4_full;
   logic [CODE_W-1:0] s4_code;
-  logic [1:0] s4_move;
 
-  // stage 5, state update and write
   logic s5_valid;
   meta_t s5_meta;
   logic signed [SUM_W-1:0] s5_predicted;
   logic signed [SUM_W-1:0] s5_innovation;
-  logic signed [RATE_W-1:0] s5_rate;
+  logic signed [Z_W-1:0] s5_sum;
+  logic s5_full;
   logic [CODE_W-1:0] s5_code;
-  logic [1:0] s5_move;
-  logic s5_restart;
   logic signed [SUM_W-1:0] s5_phase_sum;
-  logic signed [SUM_W+RATE_FRAC_W-1:0] s5_rate_step;
-  logic signed [SUM_W+RATE_FRAC_W-1:0] s5_rate_sum;
   logic signed [PHASE_W-1:0] s5_phase_new;
-  logic signed [RATE_W-1:0] s5_rate_new;
+  logic signed [Z_W-1:0] s5_sum_new;
+  logic signed [Z_W-1:0] s5_size;
+  logic s5_over;
 
-  // stage 6, lead product
-  logic s6_valid;
-  meta_t s6_meta;
-  logic signed [PHASE_W-1:0] s6_phase;
-  logic signed [RATE_W-1:0] s6_rate;
-  logic [CODE_W-1:0] s6_code;
-  logic [1:0] s6_move;
+  // group accumulation
+  logic signed [GSUM_W-1:0] acc_sum;
+  logic [COUNT_W-1:0] acc_count;
+  phases_t acc_phases;
+  logic signed [GSUM_W-1:0] group_sum;
+  logic [COUNT_W-1:0] group_count;
+  phases_t group_phases;
 
-  // stage 7, target and group word
-  logic s7_valid;
-  meta_t s7_meta;
-  logic signed [PHASE_W-1:0] s7_phase;
-  logic signed [PROD_W-1:0] s7_lead;
-  logic [CODE_W-1:0] s7_code;
-  logic [1:0] s7_move;
-  logic signed [SUM_W-1:0] s7_sum;
-  logic signed [SUM_W-1:0] s7_rounded;
-  logic [SHW_W-1:0] s7_target;
-  logic [GROUP_BITS-1:0][SHW_W-1:0] collected;
-  logic [GROUP_BITS-1:0][SHW_W-1:0] complete;
+  // group stages
+  logic g1_valid;
+  meta_t g1_meta;
+  logic signed [GSUM_W-1:0] g1_sum;
+  logic [COUNT_W-1:0] g1_count;
+  phases_t g1_phases;
+  logic signed [RATE_W-1:0] g1_rate;
+
+  logic g2_valid;
+  meta_t g2_meta;
+  logic signed [QUOT_W-1:0] g2_step;
+  logic g2_counted;
+  phases_t g2_phases;
+  logic signed [RATE_W-1:0] g2_rate;
+  logic signed [QUOT_W-1:0] g2_rate_sum;
+  logic signed [RATE_W-1:0] g2_rate_new;
+
+  logic g3_valid;
+  meta_t g3_meta;
+  phases_t g3_phases;
+  logic signed [RATE_W-1:0] g3_rate;
+
+  logic g4_valid;
+  meta_t g4_meta;
+  phases_t g4_phases;
+  logic signed [PROD_W-1:0] g4_lead;
+  logic signed [SUM_W-1:0] g4_forward;
+  logic signed [SUM_W-1:0] g4_threshold;
+  logic [GROUP_BITS-1:0][SHW_W-1:0] g4_targets;
   logic push;
-  logic unused_count;
   logic unused_bits;
 
   // output queue
   logic fifo_valid;
   logic [ENTRY_W-1:0] fifo_data;
   logic [RESERVE_W-1:0] fifo_count;
+
+  assign full_votes = VOTE_W'(1) << votes;
+  assign bound_sum = (SUM_W'(bound) <<< 12) <<< check_shift;
 
   // pass sequencing
   always_comb begin
@@ -230,8 +264,12 @@ module gly_trk_pi
     if (!rst_n) begin
       issuing <= 1'b0;
       mode_init <= 1'b0;
+      mode_keep <= 1'b0;
+      mode_hold <= 1'b0;
       mode_settle <= 1'b0;
-      mode_handoff <= 1'b0;
+      mode_sum_clear <= 1'b0;
+      mode_check <= 1'b0;
+      mode_limit <= 1'b0;
       even <= 1'b0;
       rank <= '0;
       group <= '0;
@@ -244,8 +282,12 @@ module gly_trk_pi
         even <= 1'b1;
         issuing <= 1'b1;
         mode_init <= init;
+        mode_keep <= keep;
+        mode_hold <= rate_hold;
         mode_settle <= settle;
-        mode_handoff <= handoff;
+        mode_sum_clear <= sum_clear;
+        mode_check <= check;
+        mode_limit <= limit;
         rank <= '0;
         group <= '0;
         lane <= '0;
@@ -306,7 +348,8 @@ module gly_trk_pi
       for (int r = 0; r < RANKS; r++) begin
         for (int g = 0; g < GROUPS; g++) begin
           if ((rank == RANK_W'(r)) && (group == 5'(g))) begin
-            codes_q <= code_rd[r][g*GROUP_BITS+:GROUP_BITS];
+            codes_q  <= code_rd[r][g*GROUP_BITS+:GROUP_BITS];
+            failed_q <= failed[r][g*GROUP_BITS+:GROUP_BITS];
           end
         end
       end
@@ -324,7 +367,7 @@ module gly_trk_pi
     end
   end
 
-  assign write_state = {s5_phase_new, s5_rate_new, s5_code};
+  assign write_state = {s5_phase_new, s5_sum_new};
 
   for (genvar k = 0; k < 2; k++) begin : g_bank
     gly_ram_sp #(
@@ -340,100 +383,17 @@ module gly_trk_pi
     );
   end
 
-  // state and votes
+  // state, rate and votes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
-    end else begin
-      s1_valid <= issue;
-      s2_valid <= s1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) s1_meta <= issue_meta;
-    if (s1_valid) begin
-      s2_meta <= s1_meta;
-      {s2_phase, s2_rate, s2_last} <= bank_rdata[s1_meta.bank];
-      s2_err <= $signed(take_diff[s1_meta.lane]);
-      s2_total <= take_total[s1_meta.lane];
-      s2_code <= codes_q[s1_meta.lane];
-    end
-  end
-
-  // The vote term is limited to two steps. Beyond its jitter a lane's votes
-  // saturate, and a larger term only widens the loop's swing.
-  always_comb begin
-    s2_scaled = (TERM_W'(s2_err) <<< FRAC_W) >>> kp_shift;
-    if (s2_scaled > VOTE_LIMIT) s2_vote = VOTE_LIMIT;
-    else if (s2_scaled < -VOTE_LIMIT) s2_vote = -VOTE_LIMIT;
-    else s2_vote = s2_scaled;
-  end
-
-  // settle decision
-  always_comb begin
-    s2_size = s2_err[VOTE_W-1] ? VOTE_W'(-s2_err) : VOTE_W'(s2_err);
-    s2_one_sided = (s2_total >= VOTE_W'(MIN_VOTES)) && ({s2_size, 2'b00} >= {2'b00, s2_total});
-    s2_last_up = 1'b0;
-    s2_last_down = 1'b0;
-    s2_last_run = 1'b0;
-    for (int r = 0; r < RANKS; r++) begin
-      for (int l = 0; l < LANES; l++) begin
-        if ((s2_meta.rank == RANK_W'(r)) && (s2_meta.group == 5'(l / GROUP_BITS)) &&
-            (s2_meta.lane == LANE_IDX_W'(l % GROUP_BITS))) begin
-          s2_last_up   = last_up[r][l];
-          s2_last_down = last_down[r][l];
-          s2_last_run  = last_run[r][l];
-        end
-      end
-    end
-    s2_early = s2_one_sided && !s2_err[VOTE_W-1];
-    s2_late = s2_one_sided && s2_err[VOTE_W-1];
-    s2_up = s2_early && (s2_code != CODE_MAX);
-    s2_down = s2_late && (s2_code != '0);
-    s2_travel = s2_last_run && ((s2_up && s2_last_up) || (s2_down && s2_last_down));
-  end
-
-  // A lane that moves the same way in three rounds in a row is still on its
-  // way to the centre. A lane that follows drift moves at most twice in a row,
-  // so it does not keep settle going.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_up   <= '0;
-      last_down <= '0;
-      last_run  <= '0;
-      travelled <= 1'b0;
-    end else if (settle_reset) begin
-      last_up   <= '0;
-      last_down <= '0;
-      last_run  <= '0;
-      travelled <= 1'b0;
-    end else begin
-      if (start && !issuing) travelled <= 1'b0;
-      if (s2_valid && mode_settle && s2_meta.write) begin
-        for (int r = 0; r < RANKS; r++) begin
-          for (int l = 0; l < LANES; l++) begin
-            if ((s2_meta.rank == RANK_W'(r)) && (s2_meta.group == 5'(l / GROUP_BITS)) &&
-                (s2_meta.lane == LANE_IDX_W'(l % GROUP_BITS))) begin
-              last_up[r][l]   <= s2_up;
-              last_down[r][l] <= s2_down;
-              last_run[r][l]  <= (s2_up && last_up[r][l]) || (s2_down && last_down[r][l]);
-            end
-          end
-        end
-        if (s2_travel) travelled <= 1'b1;
-      end
-    end
-  end
-
-  // rate advance and vote term
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
       s3_valid <= 1'b0;
       s4_valid <= 1'b0;
       s5_valid <= 1'b0;
     end else begin
+      s1_valid <= issue;
+      s2_valid <= s1_valid;
       s3_valid <= s2_valid;
       s4_valid <= s3_valid;
       s5_valid <= s4_valid;
@@ -441,39 +401,48 @@ module gly_trk_pi
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      s3_meta <= s2_meta;
-      s3_phase <= s2_phase;
-      s3_rate <= s2_rate;
-      s3_advance <= PROD_W'(s2_rate) * $signed({1'b0, elapsed});
-      if (!mode_settle) s3_vote <= s2_vote;
-      else if (s2_err == '0) s3_vote <= '0;
-      else if (s2_err[VOTE_W-1]) s3_vote <= -TERM_W'(HALF);
-      else s3_vote <= TERM_W'(HALF);
-      s3_counted <= !mode_handoff && (s2_total >= VOTE_W'(MIN_VOTES));
-      s3_same <= mode_settle || (s2_code == s2_last);
-      s3_restart <= mode_settle && s2_travel;
-      s3_code <= s2_code;
-      if (!mode_settle) s3_move <= 2'b00;
-      else if (s2_up) s3_move <= 2'b01;
-      else if (s2_down) s3_move <= 2'b11;
-      else s3_move <= 2'b00;
+    if (issue) s1_meta <= issue_meta;
+    if (s1_valid) begin
+      s2_meta <= s1_meta;
+      {s2_phase, s2_sum} <= bank_rdata[s1_meta.bank];
+      s2_rate <= '0;
+      for (int r = 0; r < RANKS; r++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          if ((s1_meta.rank == RANK_W'(r)) && (s1_meta.group == 5'(g))) s2_rate <= rates[r][g];
+        end
+      end
+      s2_diff <= $signed(take_diff[s1_meta.lane]);
+      // a lane that failed training takes no part
+      s2_full <= (take_total[s1_meta.lane] >= full_votes) && !failed_q[s1_meta.lane];
+      s2_age <= $signed(pass_time - take_half[s1_meta.lane]);
+      s2_code <= codes_q[s1_meta.lane];
     end
   end
 
-  // Settle measures a lane half a step from its new code on the side its votes
-  // lean to, because the scale that KP_SHIFT gives the votes is set for a
-  // tracking interval, not for one round.
+  // rate advance, age of the votes and detector scale
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s3_meta <= s2_meta;
+      s3_phase <= s2_phase;
+      s3_sum <= s2_sum;
+      s3_advance <= PROD_W'(s2_rate) * $signed({1'b0, elapsed});
+      s3_aged <= PROD_W'(s2_rate) * PROD_W'(s2_age);
+      s3_scaled <= GAIN_W'(s2_diff) * $signed({1'b0, det_gain});
+      s3_full <= s2_full && !mode_init;
+      s3_code <= s2_code;
+    end
+  end
+
+  // prediction, and the measurement taken back to the middle of its votes
   always_ff @(posedge clk) begin
     if (s3_valid) begin
       s4_meta <= s3_meta;
       s4_predicted <= SUM_W'(s3_phase) + SUM_W'(s3_advance >>> RATE_FRAC_W);
-      s4_measured <= ((SUM_W'(s3_code) + SUM_W'($signed(s3_move))) <<< FRAC_W) + SUM_W'(s3_vote);
-      s4_rate <= s3_rate;
-      s4_use <= s3_counted && s3_same;
-      s4_restart <= s3_restart;
+      s4_measured <= (SUM_W'(s3_code) <<< FRAC_W) +
+          SUM_W'((MEAS_W'(s3_scaled) <<< 12) >>> votes) + SUM_W'(s3_aged >>> RATE_FRAC_W);
+      s4_sum <= s3_sum;
+      s4_full <= s3_full;
       s4_code <= s3_code;
-      s4_move <= s3_move;
     end
   end
 
@@ -481,86 +450,159 @@ module gly_trk_pi
     if (s4_valid) begin
       s5_meta <= s4_meta;
       s5_predicted <= s4_predicted;
-      s5_innovation <= s4_use ? s4_measured - s4_predicted : '0;
-      s5_rate <= s4_rate;
-      s5_code <= s4_code + CODE_W'($signed(s4_move));
-      s5_move <= s4_move;
-      s5_restart <= s4_restart;
+      s5_innovation <= s4_full ? s4_measured - s4_predicted : '0;
+      s5_sum <= s4_sum;
+      s5_full <= s4_full;
+      s5_code <= s4_code;
     end
   end
 
-  // phase takes half the innovation and the rate a shifted share
+  // phase update, and the innovation sum of the settle check
   always_comb begin
-    s5_phase_sum = s5_predicted + (s5_innovation >>> 1);
-    s5_rate_step = ((SUM_W + RATE_FRAC_W)'(s5_innovation) <<< RATE_FRAC_W) >>> ki_shift;
-    s5_rate_sum  = (SUM_W + RATE_FRAC_W)'(s5_rate) + s5_rate_step;
+    s5_phase_sum = s5_predicted + (s5_innovation >>> kp_shift);
 
     if (s5_phase_sum > PHASE_MAX) s5_phase_new = PHASE_W'(PHASE_MAX);
     else if (s5_phase_sum < PHASE_MIN) s5_phase_new = PHASE_W'(PHASE_MIN);
     else s5_phase_new = PHASE_W'(s5_phase_sum);
 
-    if (s5_rate_sum > RATE_MAX) s5_rate_new = RATE_W'(RATE_MAX);
-    else if (s5_rate_sum < RATE_MIN) s5_rate_new = RATE_W'(RATE_MIN);
-    else s5_rate_new = RATE_W'(s5_rate_sum);
+    if (!mode_settle) s5_sum_new = s5_sum;
+    else if (mode_sum_clear) s5_sum_new = Z_W'(s5_innovation);
+    else s5_sum_new = s5_sum + Z_W'(s5_innovation);
 
-    // a lane still on its way restarts from its new code, so its steps are not taken for drift
-    if (mode_init || s5_restart) begin
-      s5_phase_new = PHASE_W'(s5_code) <<< FRAC_W;
-      s5_rate_new  = '0;
+    // a restart carries the phase over the stop, a fresh start takes the code
+    if (mode_init) begin
+      if (!mode_keep) s5_phase_new = PHASE_W'(s5_code) <<< FRAC_W;
+      s5_sum_new = '0;
     end
+
+    s5_size = s5_sum_new[Z_W-1] ? -s5_sum_new : s5_sum_new;
+    s5_over = mode_check && s5_meta.write && (s5_size > Z_W'(bound_sum));
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s6_valid <= 1'b0;
-      s7_valid <= 1'b0;
-    end else begin
-      s6_valid <= s5_valid;
-      s7_valid <= s6_valid;
+      over <= 1'b0;
+    end else if (start && !issuing) begin
+      over <= 1'b0;
+    end else if (s5_valid && s5_over) begin
+      over <= 1'b1;
     end
+  end
+
+  // innovations and phases of the group's lanes
+  always_comb begin
+    group_sum = acc_sum;
+    group_count = acc_count;
+    group_phases = acc_phases;
+    if (s5_meta.lane == '0) begin
+      group_sum   = '0;
+      group_count = '0;
+    end
+    if (s5_full) begin
+      group_sum   = group_sum + GSUM_W'(s5_innovation);
+      group_count = group_count + COUNT_W'(1);
+    end
+    group_phases[s5_meta.lane] = s5_phase_new;
   end
 
   always_ff @(posedge clk) begin
     if (s5_valid) begin
-      s6_meta  <= s5_meta;
-      s6_phase <= s5_phase_new;
-      s6_rate  <= s5_rate_new;
-      s6_code  <= s5_code;
-      s6_move  <= s5_move;
-    end
-    if (s6_valid) begin
-      s7_meta  <= s6_meta;
-      s7_phase <= s6_phase;
-      if (mode_handoff) s7_lead <= '0;
-      else s7_lead <= PROD_W'(s6_rate) * $signed({1'b0, lead});
-      s7_code <= s6_code;
-      s7_move <= s6_move;
+      acc_sum <= group_sum;
+      acc_count <= group_count;
+      acc_phases <= group_phases;
     end
   end
 
-  // extrapolated target, rounded to nearest, the phase alone at hand-off
-  always_comb begin
-    s7_sum = SUM_W'(s7_phase) + SUM_W'(s7_lead >>> RATE_FRAC_W) + SUM_W'(1 << (FRAC_W - 1));
-    s7_rounded = s7_sum >>> FRAC_W;
-    if (mode_settle) begin
-      s7_target = SHW_W'(s7_code);
-    end else if (s7_rounded > TARGET_MAX) begin
-      s7_target = SHW_W'(TARGET_MAX);
-    end else if (s7_rounded < TARGET_MIN) begin
-      s7_target = SHW_W'(TARGET_MIN);
+  // group rate from the mean innovation of its full lanes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      g1_valid <= 1'b0;
+      g2_valid <= 1'b0;
+      g3_valid <= 1'b0;
+      g4_valid <= 1'b0;
     end else begin
-      s7_target = SHW_W'(s7_rounded);
+      g1_valid <= s5_valid && s5_meta.last;
+      g2_valid <= g1_valid;
+      g3_valid <= g2_valid;
+      g4_valid <= g3_valid;
     end
-
-    complete = collected;
-    complete[s7_meta.lane] = s7_target;
   end
 
   always_ff @(posedge clk) begin
-    if (s7_valid) collected <= complete;
+    if (s5_valid && s5_meta.last) begin
+      g1_meta <= s5_meta;
+      g1_sum <= group_sum;
+      g1_count <= group_count;
+      g1_phases <= group_phases;
+      g1_rate <= '0;
+      for (int r = 0; r < RANKS; r++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          if ((s5_meta.rank == RANK_W'(r)) && (s5_meta.group == 5'(g))) g1_rate <= rates[r][g];
+        end
+      end
+    end
+    if (g1_valid) begin
+      g2_meta <= g1_meta;
+      g2_step <= QUOT_W'(g1_sum) * $signed({1'b0, reciprocal(g1_count)});
+      g2_counted <= (g1_count != '0) && !mode_hold;
+      g2_phases <= g1_phases;
+      g2_rate <= g1_rate;
+    end
   end
 
-  assign push = s7_valid && s7_meta.last && s7_meta.write;
+  always_comb begin
+    g2_rate_sum = QUOT_W'(g2_rate) + (g2_step >>> ({1'b0, kr_shift} + 5'd8));
+    if (!g2_counted) g2_rate_new = g2_rate;
+    else if (g2_rate_sum > RATE_MAX) g2_rate_new = RATE_W'(RATE_MAX);
+    else if (g2_rate_sum < RATE_MIN) g2_rate_new = RATE_W'(RATE_MIN);
+    else g2_rate_new = RATE_W'(g2_rate_sum);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rates <= '0;
+    end else if (rate_clear) begin
+      rates <= '0;
+    end else if (g2_valid) begin
+      for (int r = 0; r < RANKS; r++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          if ((g2_meta.rank == RANK_W'(r)) && (g2_meta.group == 5'(g))) rates[r][g] <= g2_rate_new;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (g2_valid) begin
+      g3_meta <= g2_meta;
+      g3_phases <= g2_phases;
+      g3_rate <= g2_rate_new;
+    end
+    if (g3_valid) begin
+      g4_meta <= g3_meta;
+      g4_phases <= g3_phases;
+      g4_lead <= PROD_W'(g3_rate) * $signed({1'b0, lead});
+    end
+  end
+
+  // targets, rounded toward the rate once its lead is clear
+  always_comb begin
+    g4_forward = SUM_W'(g4_lead >>> RATE_FRAC_W);
+    g4_threshold = SUM_W'(dir_min) <<< 12;
+    for (int i = 0; i < GROUP_BITS; i++) begin
+      logic signed [SUM_W-1:0] value;
+      logic signed [SUM_W-1:0] rounded;
+      value = SUM_W'($signed(g4_phases[i])) + g4_forward;
+      if ((dir_min != '0) && (g4_forward >= g4_threshold)) rounded = (value + ALMOST_ONE) >>> FRAC_W;
+      else if ((dir_min != '0) && (g4_forward <= -g4_threshold)) rounded = value >>> FRAC_W;
+      else rounded = (value + HALF) >>> FRAC_W;
+      if (rounded > TARGET_MAX) g4_targets[i] = SHW_W'(TARGET_MAX);
+      else if (rounded < TARGET_MIN) g4_targets[i] = SHW_W'(TARGET_MIN);
+      else g4_targets[i] = SHW_W'(rounded);
+    end
+  end
+
+  assign push = g4_valid && g4_meta.write;
 
   gly_trk_fifo #(
       .WIDTH(ENTRY_W),
@@ -569,7 +611,7 @@ module gly_trk_pi
       .clk(clk),
       .rst_n(rst_n),
       .push(push),
-      .push_data({s7_meta.rank, s7_meta.group, complete}),
+      .push_data({mode_limit, g4_meta.rank, g4_meta.group, g4_targets}),
       .pop(out_pop),
       .valid(fifo_valid),
       .data(fifo_data),
@@ -577,13 +619,13 @@ module gly_trk_pi
   );
 
   assign out_valid = fifo_valid;
-  assign {out_rank, out_group, out_value} = fifo_data;
+  assign {out_limit, out_rank, out_group, out_value} = fifo_data;
 
-  assign busy = issuing || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid || s6_valid ||
-      s7_valid || (reserved != '0);
+  assign busy = issuing || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid || g1_valid ||
+      g2_valid || g3_valid || g4_valid || (reserved != '0);
 
   // space is tracked by the reservation count
-  assign unused_count = ^fifo_count;
-  assign unused_bits = ^{s7_meta.bank, s7_meta.addr, s7_sum[FRAC_W-1:0], s7_move, s3_move};
+  assign unused_bits = ^{fifo_count, g4_meta.bank, g4_meta.addr, g4_meta.lane, g4_meta.last,
+                         g1_meta.last};
 
 endmodule

@@ -4,8 +4,10 @@ module gly_trk_vote
   parameter int RANKS = 2,
   parameter int GROUPS = 20,
   parameter int GROUP_BITS = 4,
+  parameter int FINE_W = 6,
   parameter int VOTE_W = 14,
   localparam int LANES = GROUPS * GROUP_BITS,
+  localparam int CODE_W = COARSE_W + FINE_W,
   localparam int COUNT_W = 5
 ) (
   input  logic                              clk,
@@ -14,12 +16,16 @@ module gly_trk_vote
   input  logic [     LANES-1:0][ BEATS-1:0] rd_edge,
   input  logic [    GROUPS-1:0][ BEATS-1:0] rd_valid,
   input  logic [    GROUPS-1:0][RANK_W-1:0] rd_rank,
+  input  logic [RANKS-1:0][LANES-1:0][CODE_W-1:0] code_rd,
+  input  logic [           3:0]             votes,
   input  logic                              clear,
   input  logic                              take,
   input  logic [    RANK_W-1:0]             take_rank,
   input  logic [           4:0]             take_group,
   output logic [GROUP_BITS-1:0][VOTE_W-1:0] take_diff,
-  output logic [GROUP_BITS-1:0][VOTE_W-1:0] take_total
+  output logic [GROUP_BITS-1:0][VOTE_W-1:0] take_total,
+  output logic [GROUP_BITS-1:0][      15:0] take_half,
+  output logic [           15:0]             clock
 );
 
   localparam int INC_W = COUNT_W + 1;
@@ -51,6 +57,18 @@ module gly_trk_vote
   logic [LANES-1:0][VOTE_W-1:0] total_sum;
   logic [RANKS-1:0][GROUPS-1:0] cleared;
   logic [RANKS-1:0][LANES-1:0] owner;
+
+  // collections
+  logic [VOTE_W-1:0] full_votes;
+  logic [VOTE_W-1:0] half_votes;
+  logic [RANKS-1:0][LANES-1:0][CODE_W-1:0] code_q;
+  logic [RANKS-1:0][LANES-1:0][15:0] half_acc;
+  logic [RANKS-1:0][LANES-1:0] restart;
+  logic [LANES-1:0] lane_full;
+  logic [LANES-1:0] lane_half;
+
+  assign full_votes = VOTE_W'(1) << votes;
+  assign half_votes = full_votes >> 1;
 
   // transition masks
   always_comb begin
@@ -124,6 +142,8 @@ module gly_trk_vote
       end
       lane_step[l] = {1'b0, early_q[l]} - {1'b0, late_q[l]};
       lane_votes[l] = {1'b0, early_q[l]} + {1'b0, late_q[l]};
+      lane_full[l] = total_now >= full_votes;
+      lane_half[l] = total_now >= half_votes;
       diff_next = $signed({diff_now[VOTE_W-1], diff_now}) +
         $signed({{(VOTE_W + 1 - INC_W) {lane_step[l][INC_W-1]}}, lane_step[l]});
       total_next = {1'b0, total_now} + (VOTE_W + 1)'(lane_votes[l]);
@@ -134,20 +154,44 @@ module gly_trk_vote
     end
   end
 
-  // A taken or cleared group restarts from this clock's votes, so nothing
-  // that arrives in the cycle of the read is lost.
+  // A lane restarts its collection when a visit takes it full, when its code
+  // changes (its votes would mix two codes) and on a clear.
+  always_comb begin
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        restart[r][l] = (code_rd[r][l] != code_q[r][l]) || clear ||
+            (cleared[r][l/GROUP_BITS] && (total_acc[r][l] >= full_votes));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code_q <= '0;
+      clock  <= '0;
+    end else begin
+      code_q <= code_rd;
+      clock  <= clock + 16'd1;
+    end
+  end
+
+  // A restarted lane starts from this clock's votes, so nothing that arrives
+  // in the cycle of the visit is lost. A full lane adds no more votes.
   always_ff @(posedge clk) begin
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) begin
         if (!rst_n) begin
           diff_acc[r][l]  <= '0;
           total_acc[r][l] <= '0;
-        end else if (cleared[r][l/GROUP_BITS]) begin
+          half_acc[r][l]  <= '0;
+        end else if (restart[r][l]) begin
           diff_acc[r][l] <= owner[r][l] ? {{(VOTE_W - INC_W) {lane_step[l][INC_W-1]}}, lane_step[l]} : '0;
           total_acc[r][l] <= owner[r][l] ? VOTE_W'(lane_votes[l]) : '0;
-        end else if (owner[r][l]) begin
+          half_acc[r][l] <= clock;
+        end else if (owner[r][l] && !lane_full[l]) begin
           diff_acc[r][l]  <= diff_sum[l];
           total_acc[r][l] <= total_sum[l];
+          if (!lane_half[l]) half_acc[r][l] <= clock;
         end
       end
     end
@@ -161,6 +205,7 @@ module gly_trk_vote
           if ((take_rank == RANK_W'(r)) && (take_group == 5'(g))) begin
             take_diff  <= diff_acc[r][g*GROUP_BITS+:GROUP_BITS];
             take_total <= total_acc[r][g*GROUP_BITS+:GROUP_BITS];
+            take_half  <= half_acc[r][g*GROUP_BITS+:GROUP_BITS];
           end
         end
       end

@@ -19,6 +19,8 @@ module gly_trk_tb
   localparam int MRR_LATENCY = 12;
   localparam int OSC_START_IDX = 12;
   localparam int OSC_READ_IDX = 13;
+  // data-lane jitter draws per fine step, as in the channel model
+  localparam int JITTER_RES = 64;
 
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
@@ -128,6 +130,8 @@ module gly_trk_tb
   // reference vote tallies
   int tally_diff[RANKS][LANES];
   int tally_total[RANKS][LANES];
+  int tally_half[RANKS][LANES];
+  int code_seen[RANKS][LANES];
   int pend_step[LANES];
   int pend_votes[LANES];
   int pend_rank[GROUPS];
@@ -143,15 +147,15 @@ module gly_trk_tb
 
   // reference filter and settle state
   longint ref_phase[RANKS][LANES];
-  longint ref_rate[RANKS][LANES];
-  int ref_last[RANKS][LANES];
-  bit ref_up[RANKS][LANES];
-  bit ref_down[RANKS][LANES];
-  bit ref_run[RANKS][LANES];
-  int ref_quiet;
+  longint ref_sum[RANKS][LANES];
+  longint ref_rate[RANKS][GROUPS];
+  bit ref_fresh;
+  bit ref_keep;
+  bit ref_over;
+  int ref_round_pass;
   longint last_any_take;
-  bit ref_travelled;
   int pass_dt;
+  int pass_time;
   int ref_rounds;
   longint last_pass_take;
   bit exact_passes;
@@ -248,6 +252,18 @@ module gly_trk_tb
     return int'(beat % BEATS);
   endfunction
 
+  // settle rounds fill collections of their own size
+  function automatic int collection_votes();
+    return dut.in_rounds ? int'(cfg.settle_votes) : int'(cfg.trk_votes);
+  endfunction
+
+  // read targets aim half a pass interval beyond the lead
+  function automatic longint read_lead();
+    longint sum;
+    sum = longint'(cfg.trk_lead) + longint'(cfg.trk_interval) / 2;
+    return (sum > 65535) ? 65535 : sum;
+  endfunction
+
   function automatic bit rank_enabled(int rank);
     return cfg.rank_en[rank];
   endfunction
@@ -276,7 +292,8 @@ module gly_trk_tb
       bit early;
       data   = 16'(rng.next());
       prior  = ring_dq[slot_of(start-1)][l][beat_of(start-1)];
-      offset = real'(active_rd[rank][l] + rng.range(-jitter, jitter)) - true_centre(rank, l);
+      offset = real'(active_rd[rank][l]) + real'(rng.range(-jitter * JITTER_RES, jitter * JITTER_RES)) /
+          real'(JITTER_RES) - true_centre(rank, l);
       if (offset < 0.0) early = 1'b1;
       else if (offset > 0.0) early = 1'b0;
       else early = rng.chance(50);
@@ -336,75 +353,95 @@ module gly_trk_tb
 
   // reference at a group read
 
+  function automatic int round_limit();
+    int check_rounds;
+    check_rounds = 1 << int'(cfg.settle_check);
+    return (int'(cfg.settle_rounds) < check_rounds) ? check_rounds : int'(cfg.settle_rounds);
+  endfunction
+
   function automatic void reference_take(int rank, int group);
     group_write_t expected;
     bit writes;
+    bit settle_pass;
+    bit sum_clear;
+    bit check;
+    int count;
+    longint sum;
+    longint forward;
+    longint new_phase[MAX_BITS];
     expected.rank  = rank;
     expected.group = group;
+    expected.limit = dut.u_pi.mode_settle ? 0 : (settle_mode ? 0 : 1);
     for (int b = 0; b < MAX_BITS; b++) expected.value[b] = 0;
     writes = 1'b0;
-    if (dut.u_pi.mode_settle && (rank == 0) && (group == 0)) begin
-      if (ref_rounds > 0) ref_quiet = ref_travelled ? 0 : ((ref_quiet < 8) ? ref_quiet + 1 : 8);
-      ref_travelled = 1'b0;
-      ref_rounds++;
-    end
+    settle_pass = dut.u_pi.mode_settle;
     if ((rank == 0) && (group == 0)) begin
       pass_dt = (last_any_take < 0) ? 65535 : int'(cycle - last_any_take);
       if (pass_dt > 65535) pass_dt = 65535;
       last_any_take = cycle;
+      pass_time = int'((cycle - 1) % 65536);
+      if (settle_pass) ref_rounds++;
+      if (dut.u_pi.mode_init) begin
+        ref_keep = !ref_fresh;
+        if (ref_fresh) begin
+          for (int r = 0; r < RANKS; r++) for (int g = 0; g < GROUPS; g++) ref_rate[r][g] = 0;
+        end
+        ref_fresh = 1'b0;
+      end
     end
+    sum_clear = settle_pass && (ref_rounds == round_limit() - (1 << int'(cfg.settle_check)) + 1);
+    check = settle_pass && (ref_rounds == round_limit());
+    count = 0;
+    sum = 0;
     for (int b = 0; b < GROUP_BITS; b++) begin
       int l;
-      pi_result_t result;
-      int move;
-      int mode;
-      bit travel;
+      int age;
+      bit full;
+      longint predicted;
+      longint innovation;
       l = group * GROUP_BITS + b;
       snap_diff[b] = tally_diff[rank][l];
       snap_total[b] = tally_total[rank][l];
-      move = 0;
-      travel = 1'b0;
-      mode = dut.u_pi.mode_settle ? 1 : (dut.u_pi.mode_handoff ? 2 : 0);
-      if (dut.u_pi.mode_settle && rank_enabled(rank)) begin
-        move = settle_move(snap_diff[b], snap_total[b], active_rd[rank][l], CODE_MAX);
-        travel = ref_run[rank][l] && (((move > 0) && ref_up[rank][l]) ||
-                                      ((move < 0) && ref_down[rank][l]));
-        if (travel) ref_travelled = 1'b1;
-        ref_run[rank][l]  = ((move > 0) && ref_up[rank][l]) || ((move < 0) && ref_down[rank][l]);
-        ref_up[rank][l]   = move > 0;
-        ref_down[rank][l] = move < 0;
-      end
-      result = pi_update(
-          ref_phase[rank][l],
-          ref_rate[rank][l],
-          ref_last[rank][l],
-          snap_diff[b],
-          snap_total[b],
-          active_rd[rank][l],
-          pass_dt,
-          int'(cfg.trk_kp_shift),
-          int'(cfg.trk_ki_shift),
-          int'(cfg.trk_lead),
-          mode,
-          move,
-          CODE_W
-      );
-      if (travel) begin
-        result.phase = longint'(active_rd[rank][l] + move) * ONE;
-        result.rate  = 0;
-      end
+      full = (snap_total[b] >= (1 << collection_votes())) && !dut.u_pi.mode_init;
+      age = (pass_time - tally_half[rank][l]) & 16'hFFFF;
+      if (age >= 32768) age -= 65536;
+      predicted = ref_phase[rank][l] + floor_shift(ref_rate[rank][group] * longint'(pass_dt), 8);
+      innovation = full ? pi_innovation(predicted, ref_rate[rank][group], snap_diff[b],
+                                        active_rd[rank][l], age, int'(cfg.trk_det_gain),
+                                        collection_votes()) : 0;
+      new_phase[b] = limit(predicted + floor_shift(innovation, int'(cfg.trk_kp_shift)),
+                           (64'sd1 << (CODE_W + 17)) - 1);
+      if (settle_pass) ref_sum[rank][l] = sum_clear ? innovation : ref_sum[rank][l] + innovation;
       if (dut.u_pi.mode_init) begin
-        ref_phase[rank][l] = longint'(active_rd[rank][l]) * ONE;
-        ref_rate[rank][l]  = 0;
-        ref_last[rank][l]  = active_rd[rank][l];
-      end else begin
-        ref_phase[rank][l] = result.phase;
-        ref_rate[rank][l] = result.rate;
-        ref_last[rank][l] = result.last;
-        expected.value[b] = dut.u_pi.mode_settle ? active_rd[rank][l] + move : result.target;
-        writes = rank_enabled(rank);
+        new_phase[b] = ref_keep ? limit(predicted, (64'sd1 << (CODE_W + 17)) - 1) :
+            longint'(active_rd[rank][l]) * ONE;
+        ref_sum[rank][l] = 0;
       end
-      if ((snap_diff[b] == VOTE_MAX) && (snap_total[b] == TOTAL_MAX)) saturated_takes++;
+      if (check && rank_enabled(rank) &&
+          ((ref_sum[rank][l] > (longint'(cfg.settle_bound) <<< (12 + int'(cfg.settle_check)))) ||
+           (-ref_sum[rank][l] > (longint'(cfg.settle_bound) <<< (12 + int'(cfg.settle_check))))))
+        ref_over = 1'b1;
+      ref_phase[rank][l] = new_phase[b];
+      if (full) begin
+        count++;
+        sum += innovation;
+      end
+      if ((snap_total[b] >= (1 << collection_votes())) &&
+          ((snap_diff[b] == snap_total[b]) || (snap_diff[b] == -snap_total[b])))
+        saturated_takes++;
+      if (snap_total[b] >= (1 << collection_votes()) + 16)
+        fail($sformatf("rank %0d lane %0d: collection of %0d votes, full at %0d", rank, l,
+                       snap_total[b], 1 << collection_votes()));
+    end
+    if ((count > 0) && !(settle_pass && (ref_rounds - 1 < round_limit() / 4)))
+      ref_rate[rank][group] = limit(ref_rate[rank][group] +
+                                    floor_shift(sum * reciprocal(count), int'(cfg.trk_kr_shift) + 8),
+                                    RATE_LIMIT);
+    forward = floor_shift(ref_rate[rank][group] * read_lead(), 8);
+    if (!dut.u_pi.mode_init) begin
+      for (int b = 0; b < GROUP_BITS; b++)
+        expected.value[b] = pi_target(new_phase[b], forward, int'(cfg.trk_dir_min));
+      writes = rank_enabled(rank);
     end
     for (int b = 0; b < MAX_BITS; b++) begin
       expected.low[b]  = expected.value[b];
@@ -413,7 +450,7 @@ module gly_trk_tb
     if (writes) expect_rd.push_back(expected);
 
     // passes start one interval apart
-    if (!dut.u_pi.mode_init && !dut.u_pi.mode_settle && !dut.u_pi.mode_handoff && (rank == 0) &&
+    if (!dut.u_pi.mode_init && !dut.u_pi.mode_settle && !settle_mode && (rank == 0) &&
         (group == 0)) begin
       // a pass that waits for its writes delays the next one, never the reverse
       if ((last_pass_take >= 0) && (cfg.trk_interval != 0) &&
@@ -563,6 +600,9 @@ module gly_trk_tb
            ));
       return;
     end
+    if (is_read && (shw.limit != expected.limit[0]))
+      fail($sformatf("read write rank %0d group %0d with step limit %0d, expected %0d", shw.rank,
+                     shw.group, shw.limit, expected.limit));
     for (int b = 0; b < GROUP_BITS; b++) begin
       int got;
       got = int'($signed(shw.value[b]));
@@ -656,6 +696,8 @@ module gly_trk_tb
         for (int l = 0; l < LANES; l++) begin
           tally_diff[r][l]  = 0;
           tally_total[r][l] = 0;
+          tally_half[r][l]  = 0;
+          code_seen[r][l]   = 0;
         end
       end
       for (int l = 0; l < LANES; l++) begin
@@ -748,12 +790,17 @@ module gly_trk_tb
           bit cleared;
           g = l / GROUP_BITS;
           own = pend_rank[g] == r;
-          cleared = dut.u_vote.clear || (dut.u_pi.take && (int'(dut.u_pi.take_rank) == r) &&
-                                         (int'(dut.u_pi.take_group) == g));
+          cleared = dut.u_vote.clear || (active_rd[r][l] != code_seen[r][l]) ||
+              (dut.u_pi.take && (int'(dut.u_pi.take_rank) == r) && (int'(dut.u_pi.take_group) == g) &&
+               (tally_total[r][l] >= (1 << collection_votes())));
+          code_seen[r][l] = active_rd[r][l];
           if (cleared) begin
             tally_diff[r][l]  = own ? pend_step[l] : 0;
             tally_total[r][l] = own ? pend_votes[l] : 0;
-          end else if (own) begin
+            tally_half[r][l]  = int'(cycle % 65536);
+          end else if (own && (tally_total[r][l] < (1 << collection_votes()))) begin
+            if (tally_total[r][l] < (1 << (collection_votes() - 1)))
+              tally_half[r][l] = int'(cycle % 65536);
             tally_diff[r][l] += pend_step[l];
             if (tally_diff[r][l] > VOTE_MAX) tally_diff[r][l] = VOTE_MAX;
             if (tally_diff[r][l] < VOTE_MIN) tally_diff[r][l] = VOTE_MIN;
@@ -982,6 +1029,7 @@ module gly_trk_tb
     saturated_takes = 0;
     last_pass_take = -1;
     last_any_take = -1;
+    ref_fresh = 1'b1;
     exact_passes = 1'b1;
     pass_spacing_checked = 0;
     baseline_run = 1'b0;
@@ -1005,18 +1053,33 @@ module gly_trk_tb
         active_wr[r][l] = CENTRE + rng.range(-20, 20);
         shadow_wr[r][l] = active_wr[r][l];
         ref_phase[r][l] = 0;
-        ref_rate[r][l] = 0;
-        ref_last[r][l] = 0;
+        ref_sum[r][l] = 0;
       end
+      for (int g = 0; g < GROUPS; g++) ref_rate[r][g] = 0;
     end
     for (int s = 0; s < RING; s++) clear_slot(s);
+
+    // no result writes, every lane live
+    evt.res_we = 1'b0;
+    evt.res_rank = '0;
+    evt.res_kind = 1'b0;
+    evt.res_lane = '0;
+    evt.res_data = '0;
 
     // settings
     cfg.rank_en = '1;
     cfg.start = 1'b0;
     cfg.n_reads = 6'd8;
     cfg.settle_rounds = 8'd16;
-    cfg.trk_kp_shift = 4'd6;
+    cfg.settle_check = 3'd2;
+    cfg.settle_bound = 8'd24;
+    cfg.settle_reads = 8'd64;
+    cfg.settle_votes = 4'd8;
+    cfg.trk_kp_shift = 4'd1;
+    cfg.trk_kr_shift = 4'd7;
+    cfg.trk_votes = 4'd8;
+    cfg.trk_det_gain = 8'd48;
+    cfg.trk_dir_min = 8'd4;
     cfg.trk_ki_shift = 4'd14;
     cfg.trk_lead = 16'd4500;
     cfg.trk_osc_bound = 16'd0;
@@ -1093,15 +1156,7 @@ module gly_trk_tb
   task automatic pulse_settle();
     settle_done_seen = 1'b0;
     ref_rounds = 0;
-    ref_quiet = 0;
-    ref_travelled = 1'b0;
-    for (int r = 0; r < RANKS; r++) begin
-      for (int l = 0; l < LANES; l++) begin
-        ref_up[r][l]   = 1'b0;
-        ref_down[r][l] = 1'b0;
-        ref_run[r][l]  = 1'b0;
-      end
-    end
+    ref_over = 1'b0;
     ctl.settle_start = 1'b1;
     tick();
     ctl.settle_start = 1'b0;
@@ -1125,7 +1180,6 @@ module gly_trk_tb
     training_windows = 1'b0;
     ok = settle_ok_seen;
     rounds = ref_rounds;
-    ref_quiet = ref_travelled ? 0 : ((ref_quiet < 8) ? ref_quiet + 1 : 8);
     if (!settle_done_seen) begin
       fail($sformatf("settle not done after %0d clocks", limit));
       return;
@@ -1136,14 +1190,15 @@ module gly_trk_tb
   int round_jobs_seen;
   int settle_osc_runs;
 
-  // rounds of vote passes over the enabled ranks, 64 reads per rank, then two oscillator sets
+  // rounds of vote passes over the enabled ranks, READS per rank, then two oscillator sets
   function automatic void check_settle_jobs(int first);
     int index;
     int votes;
     int ranks;
     int passes;
     int measured;
-    passes = (64 + ((cfg.n_reads == 0) ? 1 : int'(cfg.n_reads)) - 1) /
+    passes = (((cfg.settle_reads == 0) ? 64 : int'(cfg.settle_reads)) +
+              ((cfg.n_reads == 0) ? 1 : int'(cfg.n_reads)) - 1) /
         ((cfg.n_reads == 0) ? 1 : int'(cfg.n_reads));
     index = first;
     votes = 0;
@@ -1310,6 +1365,7 @@ module gly_trk_tb
     int rounds;
     start_test(name);
     jitter = jitter_steps;
+    cfg.trk_det_gain = 8'((jitter_steps == 0) ? 32 : jitter_steps * 16);
     cfg.settle_rounds = 8'(rounds_limit);
     cfg.n_reads = 6'(reads);
     pulse_baseline(0);
@@ -1318,15 +1374,12 @@ module gly_trk_tb
     place_read_codes(offset);
     tick(10);
     run_settle(400000, ok, rounds);
-    if (ok != (ref_quiet == 8))
-      fail($sformatf("settle ok %0d, reference %0d quiet rounds", ok, ref_quiet));
+    if (ok != !ref_over)
+      fail($sformatf("settle ok %0d, reference check over bound %0d", ok, ref_over));
     if (round_jobs_seen != rounds)
       fail($sformatf("%0d vote rounds for %0d decision passes", round_jobs_seen, rounds));
-    if (rounds < 8) fail($sformatf("settle ended after %0d rounds", rounds));
-    if (!ok && (rounds != ((rounds_limit < 8) ? 8 : rounds_limit)))
-      fail("settle failed before its round limit");
-    if (ok && (rounds > ((rounds_limit < 8) ? 8 : rounds_limit)))
-      fail("settle ran past its round limit");
+    if (rounds != round_limit())
+      fail($sformatf("settle ended after %0d rounds, expected %0d", rounds, round_limit()));
     if (settle_osc_runs != 2)
       fail($sformatf("%0d oscillator runs in settle, expected 2", settle_osc_runs));
     if (evt.trk_status[2] != ok) fail("status settle result");
@@ -1347,8 +1400,8 @@ module gly_trk_tb
   endtask
 
   // Settle under a read ramp. Tracking starts at hand-off, so the hand-off codes
-  // must lie within the tracking target of the centre, and as rounded phase
-  // estimates they must be within a step of it on average. Tracking then runs
+  // must lie within the tracking target of the centre that their last pass
+  // aimed at (LEAD clocks after it), and within a step of it on average. Tracking then runs
   // on for six grant periods and its worst error is printed, the tracking target
   // over a run being checked by the top-level tests.
   task automatic test_settle_ramp(int jitter_steps);
@@ -1379,7 +1432,8 @@ module gly_trk_tb
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) begin
         real offset;
-        offset = real'(active_rd[r][l]) - true_centre(r, l);
+        offset = real'(active_rd[r][l]) - true_centre(r, l) -
+            rd_rate * real'(last_any_take + read_lead() - cycle);
         offset_mean += offset;
         if (offset < offset_low) offset_low = offset;
         if (offset > offset_high) offset_high = offset;
@@ -1564,6 +1618,7 @@ module gly_trk_tb
     adjacent_pct = 100;
     cfg.rank_en = 1;
     cfg.trk_interval = 16'd9000;
+    cfg.trk_votes = 4'd12;
     for (int l = 0; l < LANES; l++) begin
       centre[0][l] = real'(CENTRE) + 20.5;
       active_rd[0][l] = CENTRE;
@@ -1575,7 +1630,7 @@ module gly_trk_tb
     tick(2);
     wait_busy_low(3000, "end of tracking");
     expect_rd.delete();
-    if (saturated_takes == 0) fail("no lane reached the vote limits");
+    if (saturated_takes == 0) fail("no lane filled a one-sided collection");
     end_test("vote_saturate");
   endtask
 
@@ -1669,6 +1724,7 @@ module gly_trk_tb
     end
     if (checked_wr == 0) fail("no write code of the other groups was written");
     cfg.start = 1'b1;
+    ref_fresh = 1'b1;
     tick();
     cfg.start = 1'b0;
     tick(3);

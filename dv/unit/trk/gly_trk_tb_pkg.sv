@@ -4,7 +4,6 @@ package gly_trk_tb_pkg;
   localparam longint ONE = 64'sd65536;
   localparam longint HALF = 64'sd32768;
   localparam longint RATE_LIMIT = 64'sd524287;
-  localparam int MIN_VOTES = 16;
   localparam int VOTE_MAX = 8191;
   localparam int VOTE_MIN = -8192;
   localparam int TOTAL_MAX = 16383;
@@ -15,6 +14,7 @@ package gly_trk_tb_pkg;
     int value[MAX_BITS];
     int low[MAX_BITS];
     int high[MAX_BITS];
+    int limit;
   } group_write_t;
 
   typedef struct {
@@ -55,14 +55,6 @@ package gly_trk_tb_pkg;
     endfunction
   endclass
 
-  // read loop estimate of one lane, written from the specification
-  typedef struct {
-    longint phase;
-    longint rate;
-    int last;
-    int target;
-  } pi_result_t;
-
   function automatic longint floor_shift(longint value, int shift);
     longint divisor;
     longint quotient;
@@ -78,41 +70,30 @@ package gly_trk_tb_pkg;
     return value;
   endfunction
 
-  // mode 0 tracking, 1 settle round, 2 settle hand-off; move is the settle decision
-  function automatic pi_result_t pi_update(longint phase, longint rate, int last, int votes,
-                                           int total, int active, int dt, int kp, int ki, int lead,
-                                           int mode, int move, int code_w);
-    pi_result_t result;
-    longint predicted;
+  // read loop, written from the specification: innovation of one lane
+  function automatic longint pi_innovation(longint predicted, longint rate, int diff, int active,
+                                           int age, int gain, int votes);
     longint measured;
-    longint innovation;
-    longint sum;
-    bit counted;
-    predicted = phase + floor_shift(rate * longint'(dt), 8);
-    if (mode == 1)
-      measured = longint'(active + move) * ONE + ((votes > 0) ? HALF : 0) -
-        ((votes < 0) ? HALF : 0);
-    else measured = longint'(active) * ONE + limit(floor_shift(longint'(votes) * ONE, kp), 2 * ONE);
-    counted = (mode != 2) && (total >= MIN_VOTES) && ((mode == 1) || (active == last));
-    innovation = counted ? measured - predicted : 0;
-    result.phase = limit(predicted + floor_shift(innovation, 1), (64'sd1 << (code_w + 17)) - 1);
-    result.rate = limit(rate + floor_shift(innovation * 256, ki), RATE_LIMIT);
-    result.last = active + move;
-    if (mode == 2) lead = 0;
-    sum = result.phase + floor_shift(result.rate * longint'(lead), 8) + HALF;
-    result.target = int'(floor_shift(sum, 16));
-    return result;
+    measured = longint'(active) * ONE + floor_shift(longint'(diff) * longint'(gain) * 4096, votes);
+    return measured - predicted + floor_shift(rate * longint'(age), 8);
   endfunction
 
-  // settle decision of one lane: +1, -1 or 0
-  function automatic int settle_move(int diff, int total, int code, int code_max);
-    int size;
-    if (total < MIN_VOTES) return 0;
-    size = (diff < 0) ? -diff : diff;
-    if (4 * size < total) return 0;
-    if (diff > 0 && code < code_max) return 1;
-    if (diff < 0 && code > 0) return -1;
-    return 0;
+  // reciprocal of the full-lane count, eight fraction bits
+  function automatic longint reciprocal(int count);
+    int table_q[8] = '{256, 128, 85, 64, 51, 43, 37, 32};
+    if (count < 1 || count > 8) return 0;
+    return longint'(table_q[count-1]);
+  endfunction
+
+  // target of one lane from its phase and the group lead
+  function automatic int pi_target(longint phase, longint forward, int dir_min);
+    longint value;
+    longint threshold;
+    value = phase + forward;
+    threshold = longint'(dir_min) * 4096;
+    if ((dir_min != 0) && (forward >= threshold)) return int'(floor_shift(value + ONE - 1, 16));
+    if ((dir_min != 0) && (forward <= -threshold)) return int'(floor_shift(value, 16));
+    return int'(floor_shift(value + HALF, 16));
   endfunction
 
   // write loop rate of one group, 2^-20 count per clock

@@ -1,0 +1,148 @@
+#!/usr/bin/env python3
+import argparse
+
+import numpy as np
+
+# tracking ramp, grant grid and traffic of the tracking tests
+RAMP = 1.0 / 4000.0
+GRID = 8000
+TICK = 16
+BURSTS = 0.04
+JITTER = 3.0
+QUIET = 48000
+
+
+def run(args, rng, phase, sign):
+    """Lanes of one build under a ramp that starts phase clocks after a grant."""
+    groups = args.groups
+    lanes = groups * args.group_bits
+    group_of = np.arange(lanes) // args.group_bits
+    votes = 1 << args.votes
+    lead = args.lead + args.interval // 2
+    kp = 2.0 ** -args.kp_shift
+    kr = 2.0 ** -(args.kr_shift + 8)
+    dir_min = args.dir_min / 16.0
+    gain = args.det_gain / 16.0
+    start = QUIET + phase
+    clocks = start + args.clocks
+
+    def centre(t):
+        return args.offset + sign * RAMP * max(0, t - start)
+
+    # state handed over on the centre with the settle noise
+    phase_est = centre(0) + rng.normal(0.0, args.handoff_noise, lanes)
+    rate = np.zeros(groups)
+    code = np.floor(phase_est + 0.5)
+    target = code.copy()
+    fill = np.zeros(lanes)
+    diff = np.zeros(lanes)
+    middle = np.zeros(lanes)
+    last_pass = 0
+    pass_phase = phase_est.copy()
+    pass_ahead = np.zeros(lanes)
+    quiet = []
+    worst = np.zeros(lanes)
+    terms = None
+    for t in range(0, clocks, TICK):
+        c = centre(t)
+        if t % GRID == 0:
+            move = np.clip(target - code, -2, 2)
+            moved = move != 0
+            code = code + move
+            fill[moved] = 0
+            diff[moved] = 0
+            if terms is None and t > start:
+                # terms of the first window after the start, in the ramp's direction
+                terms = {
+                    "lag": sign * (centre(t) - pass_phase),
+                    "lead": sign * pass_ahead,
+                    "rounding": sign * (target - pass_phase - pass_ahead),
+                    "move": sign * move,
+                }
+        if t >= QUIET:
+            worst = np.maximum(worst, np.abs(code - c))
+
+        # bursts of the tick, each with one jitter draw for all its transitions
+        count = rng.poisson(BURSTS * TICK, lanes)
+        for j in range(int(count.max())):
+            live = (count > j) & (fill < votes)
+            edges = rng.binomial(16, 0.5, lanes)
+            jitter = rng.uniform(-JITTER, JITTER, lanes)
+            up = np.where(c - code + jitter > 0, 1, -1)
+            half = live & (fill < votes / 2) & (fill + edges >= votes / 2)
+            middle[half] = t
+            fill = fill + np.where(live, edges, 0)
+            diff = diff + np.where(live, up * edges, 0)
+
+        if t % args.interval == 0 and t > 0:
+            dt = t - last_pass
+            last_pass = t
+            predicted = phase_est + rate[group_of] * dt
+            full = fill >= votes
+            measured = code + diff * gain / votes
+            innovation = np.where(full, measured - predicted + rate[group_of] * (t - middle), 0.0)
+            phase_est = predicted + kp * innovation
+            n = np.bincount(group_of, weights=full, minlength=groups)
+            total = np.bincount(group_of, weights=innovation, minlength=groups)
+            rate = rate + np.where(n > 0, total / np.maximum(n, 1), 0.0) * kr
+            fill[full] = 0
+            diff[full] = 0
+            if QUIET // 2 < t < start:
+                quiet.append(phase_est - c)
+            ahead = rate[group_of] * lead
+            pass_phase = phase_est
+            pass_ahead = ahead
+            value = phase_est + ahead
+            target = np.where(ahead >= dir_min, np.ceil(value),
+                              np.where(ahead <= -dir_min, np.floor(value), np.floor(value + 0.5)))
+    terms["noise"] = 3.0 * float(np.std(np.concatenate(quiet)))
+    return worst, terms
+
+
+def main():
+    parser = argparse.ArgumentParser(description="read tracking loop under the tracking ramp")
+    parser.add_argument("--interval", type=int, default=1024)
+    parser.add_argument("--votes", type=int, default=8)
+    parser.add_argument("--kp-shift", type=int, default=1)
+    parser.add_argument("--kr-shift", type=int, default=7)
+    parser.add_argument("--det-gain", type=int, default=48)
+    parser.add_argument("--dir-min", type=int, default=4)
+    parser.add_argument("--lead", type=int, default=8000)
+    parser.add_argument("--groups", type=int, default=20)
+    parser.add_argument("--group-bits", type=int, default=4)
+    parser.add_argument("--phases", type=int, default=4)
+    parser.add_argument("--clocks", type=int, default=40000)
+    parser.add_argument("--offsets", type=float, nargs="+", default=[0.0, 0.5, 0.75])
+    parser.add_argument("--handoff-noise", type=float, default=0.3)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    worst_all = 0.0
+    budget = []
+    over = 0
+    lanes = 0
+    for k in range(args.phases):
+        for sign in (1, -1):
+            for offset in args.offsets:
+                args.offset = offset
+                phase = (k * GRID) // args.phases + TICK * int(rng.integers(0, 4))
+                worst, terms = run(args, rng, phase, sign)
+                if phase < GRID // args.phases:
+                    budget.append(terms)
+                worst_all = max(worst_all, float(worst.max()))
+                over += int(np.sum(worst > 3.0))
+                lanes += worst.size
+                print(f"phase {phase:5d} sign {sign:+d} offset {offset:.2f}: worst {worst.max():.2f}, "
+                      f"over 3 {np.sum(worst > 3.0)}")
+    print(f"worst {worst_all:.2f} steps, {over} of {lanes} lanes over 3")
+
+    # budget of the first window after a ramp that starts just after a window
+    def mean(key):
+        return float(np.mean([np.mean(b[key]) for b in budget]))
+    print(f"first window: phase lag {mean('lag'):.2f}, lead from the rate {mean('lead'):.2f}, "
+          f"rounding {mean('rounding'):+.2f}, three sigma of phase noise {mean('noise'):.2f}, "
+          f"share of codes moved two steps {mean('move') / 2:.2f}")
+
+
+if __name__ == "__main__":
+    main()
