@@ -833,7 +833,8 @@ check      ``|C - C0| <= TRK_PRED.OSC_BOUND``, or ``OSC_BOUND`` is 0
            limited to ``+-(2^19 - 1)``
 ``Y'``     ``C``
 ``N``      ``(C - C0) * 2^4 + floor(V' * (LEAD + age) / 2^16)`` in
-           tracking, ``(C - C0) * 2^4 + floor(V' * age / 2^16)`` in settle
+           tracking, ``(C - C0) * 2^4 + floor(V' * (S + age) / 2^16)`` in
+           settle
 ``B``      ``2^12 - 1`` when ``|V'| >= 2^8`` and ``V'`` and ``G`` have the
            same sign (``G`` of 0 counts as positive), 0 when
            ``|V'| >= 2^8`` and their signs differ, ``2^11`` when
@@ -860,10 +861,19 @@ only sets ``Y``. This is usually the case at the first settle of a program,
 when a rank was measured last at its baseline and later ranks trained since,
 and after a long stop. Settle and the start of tracking do not clear ``V``, so
 tracking starts with the rate that settle or an earlier run of tracking left.
-Settle targets take no lead, because a training window applies them in full.
-A code that settle leaves on its centre is then moved by the full two steps at
-the first tracking window, which leaves it between 0 and 2 steps ahead of the
-centre when the rate is known.
+
+A settle target is applied in full by the next training window, so its lead
+``S`` stands for the wait for that window. The block takes the interval ``I``
+between the last two ends of settle's waits for a window (one wait per round
+and one per measurement set, whether a window was needed or not), saturated at
+65535 clocks, and sets ``S`` to the smaller of ``I`` and ``LEAD``. With grants
+on a grid the rounds follow the grid, so ``I`` is one grant interval. With
+prompt grants ``I`` is about one round. ``S`` is 0 on a rank that has
+completed no tracking measurement since its baseline, which is the case at the
+first settle of a program. Its first count after the baseline turns any drift
+or shift since the baseline into rate, and a lead would extrapolate it. A
+restart instead keeps the rate of tracking through the stop, and the hand-off
+code then lies near the centre at the window that applies it.
 
 ``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop too, and suits it when it
 is about ``log2`` of a rank's measurement period plus 3. ``G`` converts a
@@ -876,7 +886,9 @@ since the rank's baseline, because the oscillator sees drift only. With
 ``PERIOD`` 2,000, ``WAIT`` 200, two ranks, ``KI_SHIFT`` 14 and ``LEAD`` 8,000,
 under the tracking ramp with grants on a fixed grid of 8,000 clocks, the write
 error stays within the tracking target of three fine steps whenever the ramp
-starts. A grant that comes ``d`` clocks after its slot adds ``d / 4,000``
+starts, and also after a restart under the ramp, with grants on that grid or
+prompt during its settle, as long as its counts are read through lanes inside
+their eyes. A grant that comes ``d`` clocks after its slot adds ``d / 4,000``
 steps, which are not recovered. When a set of measurements fits in ``PERIOD``,
 the count behind a write target is at most ``PERIOD`` plus the length of one
 set old when a window applies it, so with ``PERIOD`` 2,000, ``WAIT`` 200 and

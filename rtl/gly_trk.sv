@@ -114,7 +114,8 @@ module gly_trk
   logic osc_stop;
   logic osc_busy;
   logic osc_reject;
-  logic [15:0] osc_lead;
+  logic osc_settle;
+  logic osc_window_end;
   logic [RANKS-1:0] baseline_valid;
   logic [15:0] first_count;
 
@@ -344,9 +345,6 @@ module gly_trk
 
   assign pi_stop  = state == ST_STOP;
   assign osc_stop = state == ST_STOP;
-
-  // Settle windows are not step-limited, so a settle write target takes no lead.
-  assign osc_lead = (mode == MODE_SETTLE) ? '0 : cfg.trk_lead;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -637,6 +635,10 @@ module gly_trk
       .out_pop(pi_pop)
   );
 
+  // settle windows time the lead of settle write targets
+  assign osc_settle = mode == MODE_SETTLE;
+  assign osc_window_end = ((state == ST_WINDOW) || (state == ST_OSC_WINDOW)) && (next_state != state);
+
   gly_trk_osc #(
       .RANKS(RANKS),
       .GROUPS(GROUPS),
@@ -650,6 +652,8 @@ module gly_trk
       .start_rank(osc_rank),
       .stop(osc_stop),
       .abort(abort_stop),
+      .settle(osc_settle),
+      .window_end(osc_window_end),
       .busy(osc_busy),
       .baseline_valid(baseline_valid),
       .first_count(first_count),
@@ -660,7 +664,7 @@ module gly_trk
       .read_cnt(cfg.trk_osc_read_cnt),
       .wait_clks(cfg.trk_osc_wait),
       .gain(cfg.trk_wr_gain),
-      .lead(osc_lead),
+      .lead(cfg.trk_lead),
       .bound(cfg.trk_osc_bound),
       .rate_shift(cfg.trk_ki_shift),
       .job_req(osc_job_req),

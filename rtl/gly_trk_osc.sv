@@ -18,6 +18,8 @@ module gly_trk_osc
     input  logic [RANK_W-1:0] start_rank,
     input  logic              stop,
     input  logic              abort,
+    input  logic              settle,
+    input  logic              window_end,
     output logic              busy,
     output logic [ RANKS-1:0] baseline_valid,
     output logic [      15:0] first_count,
@@ -122,6 +124,11 @@ module gly_trk_osc
   logic [15:0] run_elapsed;
   logic [SPAN_W-1:0] run_span;
   logic run_hold;
+  logic [RANKS-1:0] tracked;
+  logic run_tracked;
+  logic [15:0] window_clocks;
+  logic [15:0] window_interval;
+  logic [15:0] run_lead;
 
   // per group estimate, last accepted count and rate
   logic [SLOTS-1:0][COUNT_W-1:0] last_count;
@@ -315,6 +322,20 @@ module gly_trk_osc
   // measurement is half the wait plus the read range and the drain.
   // A count that follows its predecessor by 65535 clocks or more cannot give a
   // rate, so it keeps the rate and only restarts the count difference.
+  // A settle window applies a target in full, so a settle target leads by the
+  // wait that the last window interval predicts, at most the tracking lead. Only
+  // a rank whose rate comes from tracking takes a lead in settle, because the
+  // first count after a baseline turns any step since then into rate.
+  always_comb begin
+    run_tracked = 1'b0;
+    for (int r = 0; r < RANKS; r++) begin
+      if (rank == RANK_W'(r)) run_tracked = tracked[r];
+    end
+    if (!settle) run_lead = lead;
+    else if (!run_tracked) run_lead = '0;
+    else run_lead = (window_interval < lead) ? window_interval : lead;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_clocks <= '0;
@@ -322,7 +343,17 @@ module gly_trk_osc
       run_elapsed <= '0;
       run_span <= '0;
       run_hold <= 1'b0;
+      tracked <= '0;
+      window_clocks <= '0;
+      window_interval <= '0;
     end else begin
+      if (window_end) begin
+        window_clocks   <= 16'd1;
+        window_interval <= window_clocks;
+      end else if (window_clocks != '1) begin
+        window_clocks <= window_clocks + 16'd1;
+      end
+
       if ((state == OSC_WAIT) && (timer == '0)) begin
         read_clocks <= '0;
       end else if (read_clocks != '1) begin
@@ -337,8 +368,15 @@ module gly_trk_osc
         end
       end
 
+      for (int r = 0; r < RANKS; r++) begin
+        if (rank == RANK_W'(r)) begin
+          if (store_run && (state == OSC_START)) tracked[r] <= 1'b0;
+          else if (measured && !store_run && !settle) tracked[r] <= 1'b1;
+        end
+      end
+
       if (measured) begin
-        run_span <= SPAN_W'(lead) + SPAN_W'(read_clocks) + SPAN_W'(wait_clks >> 1);
+        run_span <= SPAN_W'(run_lead) + SPAN_W'(read_clocks) + SPAN_W'(wait_clks >> 1);
         run_hold <= 1'b0;
         for (int r = 0; r < RANKS; r++) begin
           if (rank == RANK_W'(r)) begin
