@@ -172,6 +172,8 @@ module gly_trk_tb
   int osc_last[RANKS][GROUPS];
   longint osc_rate_ref[RANKS][GROUPS];
   longint osc_end[RANKS];
+  bit osc_tracked[RANKS];
+  int settle_lead_writes;
   int expected_rejects;
   longint last_rd_write[RANKS][GROUPS];
   longint oldest_target;
@@ -439,11 +441,14 @@ module gly_trk_tb
     int read_start;
     int span_low;
     int span_high;
+    int lead;
     bit hold;
     for (int g = 0; g < GROUPS; g++) read_counts[rank][g] = job_counts[g];
     dt = int'(cycle - osc_end[rank]);
     if (dt > 65535) dt = 65535;
     osc_end[rank] = cycle;
+    lead = (settle_mode && !osc_tracked[rank]) ? 0 : int'(cfg.trk_lead);
+    if (!settle_mode) osc_tracked[rank] = !baseline_run;
     if (baseline_run) begin
       for (int g = 0; g < GROUPS; g++) begin
         baseline_count[rank][g] = job_counts[g];
@@ -462,9 +467,8 @@ module gly_trk_tb
         break;
       end
     end
-    // settle targets take no lead
-    span_low = (settle_mode ? 0 : int'(cfg.trk_lead)) + int'(cfg.trk_osc_wait) / 2 + int'(cycle) -
-        read_start - 2;
+    // settle takes the lead only on a rank measured in tracking since its baseline
+    span_low = lead + int'(cfg.trk_osc_wait) / 2 + int'(cycle) - read_start - 2;
     span_high = span_low + 14;
     hold = dt >= 65535;
     for (int g = 0; g < GROUPS; g++) begin
@@ -511,6 +515,7 @@ module gly_trk_tb
         int low;
         int high;
         int base;
+        int unled;
         low  = 1 << 30;
         high = -(1 << 30);
         base = baseline_code[rank][g*GROUP_BITS+b];
@@ -533,7 +538,17 @@ module gly_trk_tb
             gain_value,
             CODE_W
         );
-        expected.low[b] = base + low;
+        unled = base + osc_correction(
+            job_counts[g],
+            baseline_count[rank][g],
+            osc_rate_ref[rank][g],
+            span_low - lead,
+            gain_value,
+            CODE_W
+        );
+        if (settle_mode && (lead != 0) && (b == 0) && (expected.value[b] != unled))
+          settle_lead_writes++;
+        expected.low[b]  = base + low;
         expected.high[b] = base + high;
       end
       expect_wr.push_back(expected);
@@ -993,8 +1008,10 @@ module gly_trk_tb
     expected_rejects = 0;
     rejects_seen = 0;
     oldest_target = 0;
+    settle_lead_writes = 0;
     for (int r = 0; r < RANKS; r++) begin
       baseline_known[r] = 1'b0;
+      osc_tracked[r] = 1'b0;
       osc_end[r] = 0;
       for (int g = 0; g < GROUPS; g++) last_rd_write[r][g] = 0;
       for (int g = 0; g < GROUPS; g++) osc_base[r][g] = rng.range(1500, 2500);
@@ -1635,27 +1652,86 @@ module gly_trk_tb
     end_test("track_stop");
   endtask
 
+  // the write loop alone under a write ramp for a number of measurement periods
+  task automatic track_write_ramp(real rate, int periods);
+    int period;
+    period = 400 + 300 * RANKS;
+    drift_start = cycle;
+    wr_rate = rate;
+    win_period = 500;
+    next_window = cycle + 250;
+    cfg.trk_osc_period = 16'(period);
+    ctl.track = 1'b1;
+    tick(period * periods);
+    ctl.track = 1'b0;
+    tick(2);
+    wait_busy_low(3000, "end of tracking");
+    tick(20);
+  endtask
+
+  // A restart under a write ramp. The settle targets of a rank that has tracked
+  // since its baseline take the lead, so some of them must differ from the
+  // targets without it. The lead is set below the shortest settle round, so
+  // the design must take all of it, and it moves a target by more than a step
+  // at the ramp's rate. The codes start low and a fast rate gain learns the
+  // ramp within a few counts, so the ramp stays inside the code range.
+  task automatic test_restart_write();
+    bit ok;
+    int rounds;
+    int first_job;
+    int per_round;
+    longint shortest;
+    longint round_start[$];
+    start_test("restart_write");
+    cfg.trk_lead = 16'd150;
+    cfg.trk_ki_shift = 4'd10;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        active_wr[r][l] = rng.range(4, 12);
+        shadow_wr[r][l] = active_wr[r][l];
+      end
+      pulse_baseline(r);
+    end
+    track_write_ramp(1.0 / 100.0, 5);
+    expect_rd.delete();
+    expect_wr.delete();
+    win_period = 0;
+
+    place_read_codes(2);
+    first_job = jobs.size();
+    run_settle(400000, ok, rounds);
+    per_round = RANKS * ((64 + int'(cfg.n_reads) - 1) / int'(cfg.n_reads));
+    for (int i = first_job; i < jobs.size(); i += per_round) begin
+      if (jobs[i].kind == int'(JOB_VOTE)) round_start.push_back(jobs[i].cycle);
+    end
+    shortest = 64'sd1 << 40;
+    for (int i = 1; i < round_start.size(); i++) begin
+      if (round_start[i] - round_start[i-1] < shortest)
+        shortest = round_start[i] - round_start[i-1];
+    end
+    if ((round_start.size() < 2) || (shortest <= longint'(cfg.trk_lead)))
+      fail($sformatf(
+           "%0d settle rounds, shortest %0d clocks, lead %0d",
+           round_start.size(),
+           shortest,
+           cfg.trk_lead
+           ));
+    if (settle_osc_runs != 2 * RANKS)
+      fail($sformatf("%0d oscillator runs in settle, expected %0d", settle_osc_runs, 2 * RANKS));
+    if (settle_lead_writes == 0) fail("no settle write target of a tracked rank took the lead");
+    $display("   %0d settle write targets moved by the lead", settle_lead_writes);
+    end_test("restart_write");
+  endtask
+
   // a count far from the baseline is dropped and reported, the other groups go on
   task automatic test_osc_reject();
     int bad_group;
-    int period;
     start_test("osc_reject");
     for (int r = 0; r < RANKS; r++) pulse_baseline(r);
     bad_group = rng.range(0, GROUPS - 1);
     osc_base[0][bad_group] += 700;
     cfg.trk_osc_bound = 16'd64;
-    period = 400 + 300 * RANKS;
-    drift_start = cycle;
-    wr_rate = 1.0 / 2000.0;
-    win_period = 500;
-    next_window = cycle + 250;
-    cfg.trk_osc_period = 16'(period);
-    ctl.track = 1'b1;
-    tick(period * 6);
-    ctl.track = 1'b0;
-    tick(2);
-    wait_busy_low(3000, "end of tracking");
-    tick(20);
+    track_write_ramp(1.0 / 2000.0, 6);
     expect_wr.delete();
     if (expected_rejects == 0) fail("no count beyond the bound was read");
     if (rejects_seen != expected_rejects)
@@ -1700,6 +1776,7 @@ module gly_trk_tb
     if (only == "" || only == "track_ramp")
       test_track("track_ramp", RAMP_CLOCKS, ramp_jitter, 1'b1, 1'b0, 8000, 1'b1);
     if (only == "" || only == "track_stop") test_track_stop();
+    if (only == "" || only == "restart_write") test_restart_write();
     if (only == "" || only == "settle_ramp") begin
       test_settle_ramp(1);
       test_settle_ramp(3);
