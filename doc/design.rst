@@ -192,26 +192,50 @@ that comes 64 clocks late adds 0.02. A ramp that starts at any other moment
 finds a code that a window has already moved toward a target with some rate
 in it, which leaves a smaller offset.
 
-Settle writes its targets without the lead, because its windows are not
-step-limited and a lead applied in full would put a code two steps ahead of
-its centre with the rounding on top. With a known rate, as after a stop under
-the ramp, the code is handed over on its centre and the first tracking window
-moves it by two steps, which leaves it between 0 and 2 steps ahead.
+A settle target is applied in full by a training window, so its lead is the
+wait for that window, which the interval between settle's last two window
+waits predicts (``S`` in the specification). Under grants on the grid the
+settle rounds follow the grid, the interval is one grant interval, and ``S``
+is the full ``LEAD``. The hand-off code then lies near its centre at the
+window that applies it, and the first tracking window moves it by two steps
+like any other. Without that lead a restart on the grid hands over codes up to
+two steps behind, because each settle target waits up to a grant interval for
+its window, and the first tracking window leaves them there. Under prompt
+grants the interval is one round of some hundred clocks, so the lead is small.
 
-A ramp that runs through settle is the one case with a larger offset. The
-two settle counts are only a training window apart, too close to give a rate,
-so tracking starts with a rate near zero. The first tracking window can then
-apply a target without lead, and the code keeps an offset of up to 0.82
-steps, with a phase error of up to 0.45 steps at the first window that moves
-it by two.
+A ramp that runs through the first settle of a program is the one case with a
+larger offset. The two settle counts of a rank are only a training window
+apart, too close to give a rate, so tracking starts with a rate near zero, and
+settle takes no lead there because the rate of a rank's first count after its
+baseline is not a drift rate. The first tracking window can then apply a
+target without lead, and the code keeps an offset of up to 0.82 steps, with a
+phase error of up to 0.45 steps at the first window that moves it by two.
 
-``scripts/write_loop_budget.py`` runs the loop's arithmetic as the
-specification gives it over 64 ramp start phases, eight offsets and both
-directions of the ramp. It gives a worst write error of 2.61 steps for a ramp
-that starts while tracking (phase error at the first full window within 0.12
-steps) and 2.82 steps for a ramp through settle. With oscillator noise of one
-count either way (``--noise 1``) the figures are 2.84 and 2.82, and the phase
-error at the first full window reaches 0.37 and 0.70 steps.
+``scripts/write_loop_budget.py`` runs the loop's arithmetic as gly_trk_osc
+computes it, over 64 ramp start phases against the grid, eight sub-step
+offsets of the centre and both directions of the ramp. Besides the settings
+above, its restart cases track for 60,000 clocks under the ramp, stop, and
+take the first settle measurement 146,000 clocks later (the settle of
+``track_restart_slow`` under grants on the grid). Each settle measurement is
+applied at the next grant, on the grid or 300 clocks later, with a window
+interval of 8,000 or 800 clocks. The run gives:
+
+==============================  ==================  ==================
+Case                            Worst write error   With noise of one
+                                                    count either way
+==============================  ==================  ==================
+ramp that starts in tracking    2.61                2.84
+ramp through the first settle   2.82                2.82
+restart, grants on the grid     2.14                2.45
+restart, prompt grants          2.05                2.93
+==============================  ==================  ==================
+
+The phase error at the first full window stays within 0.25 steps without
+noise in every case but the first settle (0.45). With noise it reaches 0.37
+in tracking, 0.70 through the first settle and 0.55 at a restart. The script
+assumes counts read through lanes inside their eyes. A count read through a
+lane outside its eye is noise that the check of ``OSC_BOUND`` may pass, and a
+settle window applies its target in full.
 
 Pipelining
 ----------

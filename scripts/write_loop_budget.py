@@ -18,6 +18,14 @@ SURE_RATE = 1 << 8
 RATE_LIMIT = (1 << 19) - 1
 DT_LIMIT = 65535
 
+# restart: clocks of tracking before the stop, clocks from the stop to the
+# first settle measurement, the delay of a prompt grant and the interval of
+# settle windows under prompt grants
+TRACKED = 60000
+SETTLE_ROUNDS = 146000
+PROMPT_GRANT = 300
+PROMPT_ROUND = 800
+
 # clocks from the oscillator start to the count and to the end of the measurement
 RUN_MIDDLE = 66
 MEASURE_END = 2 + 2 + WAIT + 40
@@ -25,7 +33,7 @@ AGE = WAIT // 2 + 42
 
 
 class Loop:
-    """One group of the write loop, in the integer arithmetic of the specification."""
+    """One group of the write loop, in the integer arithmetic of gly_trk_osc."""
 
     def __init__(self, baseline, last_end, noise, rng):
         self.c0 = baseline
@@ -110,6 +118,33 @@ def ramp_through_settle(noise, seed, grid_phase, offset, sign):
                  sign)
 
 
+def restart_under_ramp(noise, seed, grid_phase, offset, sign, prompt):
+    rng = random.Random(seed)
+
+    def drift(t):
+        return sign * RAMP * (t + TRACKED) + offset
+
+    def reference(t):
+        return drift(t) - drift(-TRACKED)
+
+    def grant(t):
+        if prompt:
+            return t + PROMPT_GRANT
+        return t + (grid_phase - t) % GRID + rng.randint(0, GRANT_DELAY)
+
+    # tracking up to the stop, then settle rounds and two measurements, each
+    # applied in full at the next grant and led by the window interval
+    loop = Loop(BASE + math.floor(COUNTS_PER_STEP * drift(-TRACKED) + 0.5), -TRACKED, noise, rng)
+    for start in range(-TRACKED, 0, PERIOD):
+        loop.measure(start, drift)
+    lead = min(LEAD, PROMPT_ROUND if prompt else GRID)
+    start = SETTLE_ROUNDS
+    for _ in range(2):
+        code, end, _ = loop.measure(start, drift, lead)
+        start = grant(end) + PROMPT_GRANT
+    return track(loop, drift, reference, start, code, start + 60000, grid_phase, rng, start, sign)
+
+
 def sweep(case, noise):
     worst = 0.0
     lead = None
@@ -119,8 +154,11 @@ def sweep(case, noise):
             for sign in (1, -1):
                 if case == "tracking":
                     error, first = ramp_in_tracking(noise, phase, 20000 + phase, eighth / 8.0, sign)
-                else:
+                elif case == "settle":
                     error, first = ramp_through_settle(noise, phase, phase, eighth / 8.0, sign)
+                else:
+                    error, first = restart_under_ramp(noise, phase, phase, eighth / 8.0, sign,
+                                                      case == "restart, prompt grants")
                 worst = max(worst, error)
                 if first is None:
                     continue
@@ -134,7 +172,7 @@ def main():
     parser = argparse.ArgumentParser(description="write loop under the tracking ramp")
     parser.add_argument("--noise", type=int, default=0, help="oscillator count noise, +-counts")
     args = parser.parse_args()
-    for case in ("tracking", "settle"):
+    for case in ("tracking", "settle", "restart", "restart, prompt grants"):
         worst, lead, lag = sweep(case, args.noise)
         print(f"ramp {case}: worst write error {worst:.2f} steps, offset after the first full "
               f"window {lead:.2f}, phase error there {lag[0]:.2f} to {lag[1]:.2f}")
