@@ -254,6 +254,7 @@ Field                     Meaning                                    Default
 ``dqs_offset``            fractional DQS offset ``D_g``, below 1 UI  0.5 UI
 ``latency``               round trip ``L_r`` in beats                seeded, 128 to 326
 ``jitter``                jitter amplitude, uniform in ``±jitter``   0
+``integer_jitter``        data-lane jitter in whole steps            0
 ``drift_rd``              read centre drift per clock                0
 ``drift_wr``              write centre drift per clock               0
 ``drift_start``           clock at which drift starts                0
@@ -329,12 +330,26 @@ The edge sample of each beat of a lane inside an eye is the earlier bit when
 a tie. For the first beat the earlier bit is whatever the lane showed in the
 beat before. Jitter is drawn once per lane and burst from a 32-bit xorshift
 generator per lane, uniformly in ``±jitter``, so a sampler near the edge of
-an eye passes on some bursts and fails on others.
+an eye passes on some bursts and fails on others. The draw has a resolution
+of 1/64 fine step and includes both ends, ``±jitter`` itself. A real lane's
+jitter is continuous, and with whole-step draws a lane's votes at a fixed code
+would not depend on where its centre lies between two codes. With
+``integer_jitter`` set the draw takes whole steps only, which
+``track_target_integer_jitter`` uses. Writes draw their jitter from the same
+generator by the same rule. Every bound that the tests and the reference model
+take from ``jitter`` (the arrival prediction of the latency step, the skew
+margin, the reach of the Vref choice, the oscillator read check) depends on
+its peak only, so it holds for both kinds of draw. Only how often a code near
+an eye edge fails differs, because each end is drawn once in 385 draws rather
+than once in 7.
 
 DQS, gate and valid beats
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Per group the model draws a jitter ``jg`` from the group's own generator.
+Per group the model draws a jitter ``jg`` from the group's own generator,
+uniformly in ``±jitter`` and always in whole steps, because the preamble, the
+receive-enable code and the DQS sample points are placed on the grid of fine
+steps.
 The preamble starts at ``(16t + L_r - pre_beats) * 2^FINE_W + D_g + jg`` fine
 steps. It carries ``pre_pattern`` for ``pre_beats`` beats, then 16 toggles
 starting high, and is low elsewhere. With ``glitch`` set, a high pulse of
