@@ -468,13 +468,14 @@ range for a feedback noise of 3 steps.
        With the DRAM's seamless reads and a ``GAP`` of 0 only the first gate
        read of a position has a preamble, and in the four-group build the
        gate step then failed its groups (``ITEM_FAIL``).
-   * - ``track_target``, ``track_target_low_jitter``
+   * - ``track_target``, ``track_target_integer_jitter``,
+       ``track_target_low_jitter``
      - Full training of both ranks (table, latency, leveling, gate, read eye
        at 16 Vref points, write eye), settle, then 400,000 clocks in which
        read and write centres ramp one step per 4,000 clocks, with grants
        every 8,000 clocks and controller traffic to every rank. Jitter of 3
-       steps, or 1 step in the second test. Read skews lie between -0.75 UI
-       and a limit that leaves every centre 104 steps below the range end, so
+       steps, drawn in whole steps in the second test, or 1 step in the
+       third. Read skews lie between -0.75 UI and a limit that leaves every centre 104 steps below the range end, so
        the alignment rule picks the channel's latency.
      - Read error against the true centre at the reported latency, and write
        error against the trained write centre plus the write drift since the
@@ -605,9 +606,8 @@ started. Windows that are cut short, or whose ``WIN_LEN`` is below the number
 of (rank, group) pairs, are counted but not failed. The frozen offset of a
 code is its offset from the centre right after the first window in which it
 took the full limit. The tests print per rank the codes due, the short ones,
-and the worst lane with its frozen offset. ``track_target`` and
-``track_target_low_jitter`` report the window rule and the frozen offsets
-without failing on them, because the requirement's figure for those runs is
+and the worst lane with its frozen offset. The three ``track_target`` tests
+report the window rule and the frozen offsets without failing on them, because the requirement's figure for those runs is
 the tracking error. The ramp, gap, late-grant, traffic-mix and slow-restart
 tests fail on them.
 
