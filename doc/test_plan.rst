@@ -637,7 +637,11 @@ Settle, hand-off and abort
      - At hand-off (``STATUS.BUSY`` falls) every read code within one step of
        the channel's centre, and every write code at its code before settle
        plus the write-loop step that the reference model computes from the
-       oscillator counts. ``SETTLE_OK``, ``PROG_DONE``, rounds within
+       oscillator counts and the clocks of the rank's baseline and two settle
+       measurements, with the loop's rate and its rounding toward the drift.
+       The read range that the count's age starts from is placed between the
+       presentation and the acceptance of its first count read, and a group
+       whose step changes inside that span may take either step. ``SETTLE_OK``, ``PROG_DONE``, rounds within
        ``SETTLE_CFG.ROUNDS``, no read code moved more than one step per round,
        settle reads in rounds of passes of ``TRAFFIC.N`` taken by the ranks
        in turn from rank 0 until each has had 64, two measurements per rank. After two tracking windows, 40,000 clocks within

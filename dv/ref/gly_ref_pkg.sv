@@ -265,15 +265,33 @@ package gly_ref_pkg;
     return true_centre + real'((latency_true - latency_reported) * ui_steps(fine_w));
   endfunction
 
+  // Write-loop rate of one group after a count, in 2^-20 count per clock. A count
+  // 65535 clocks or more after the previous one leaves the rate.
+  function automatic longint osc_rate(longint rate, int count, int last, longint dt,
+                                      int ki_shift);
+    longint next;
+    longint limit;
+    if (dt >= 65535) return rate;
+    next = rate + (((longint'(count - last) <<< 20) - rate * dt) >>> ki_shift);
+    limit = (longint'(1) << 19) - 1;
+    if (next > limit) next = limit;
+    if (next < -limit) next = -limit;
+    return next;
+  endfunction
+
   // Write-loop step of one group from an oscillator count, with V' the rate
-  // after the update (0 for the first count of a settle step).
-  function automatic int osc_write_step(int count, int base, longint rate, int lead_age, int gain,
-                                        int fine_w);
+  // after the update and the age of the count (plus LEAD in tracking). A clear
+  // rate rounds toward the drift, a small one to nearest.
+  function automatic int osc_write_step(int count, int base, longint rate, longint lead_age,
+                                        int gain, int fine_w);
     longint n;
+    longint bias;
     longint k;
     longint limit;
-    n = longint'(count - base) * 16 + ((rate * longint'(lead_age)) >>> 16);
-    k = (((n * longint'(gain)) >>> 8) + 8) >>> 4;
+    n = longint'(count - base) * 16 + ((rate * lead_age) >>> 16);
+    if (rate < 256 && rate > -256) bias = 2048;
+    else bias = ((rate < 0) == (gain < 0)) ? 4095 : 0;
+    k = (n * longint'(gain) + bias) >>> 12;
     limit = (longint'(1) << (2 + fine_w)) - 1;
     if (k > limit) k = limit;
     if (k < -limit) k = -limit;

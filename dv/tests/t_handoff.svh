@@ -17,6 +17,13 @@
     int vref[RANKS][GROUPS];
   } handoff_codes_t;
 
+  // clocks of one oscillator measurement's count reads
+  typedef struct {
+    longint unsigned shown;
+    longint unsigned taken;
+    longint unsigned last;
+  } handoff_osc_t;
+
   // settle commands, from the last step's end to hand-off
   bit handoff_recording = 0;
   bit handoff_watch_running = 0;
@@ -30,6 +37,9 @@
   longint unsigned handoff_windows[$];
   longint unsigned handoff_from;
   int handoff_shifts[RANKS][LANES];
+  handoff_osc_t handoff_osc[RANKS][$];
+  handoff_osc_t handoff_osc_open[RANKS];
+  bit handoff_osc_shown[RANKS];
 
   function automatic void handoff_take(output handoff_codes_t codes);
     for (int r = 0; r < RANKS; r++) begin
@@ -58,6 +68,21 @@
     end
   endfunction
 
+  function automatic void handoff_osc_read();
+    int rank;
+    rank = int'(cmd_rank);
+    if (!cmd_valid || cmd_type != CMD_MRR || rank >= RANKS) return;
+    if (int'(cmd_mr_addr) == MR_OSC_LSB) begin
+      if (!handoff_osc_shown[rank]) handoff_osc_open[rank].shown = cycle;
+      handoff_osc_shown[rank] = 1;
+      if (cmd_ready) handoff_osc_open[rank].taken = cycle;
+    end else if (int'(cmd_mr_addr) == MR_OSC_MSB && cmd_ready) begin
+      handoff_osc_open[rank].last = cycle;
+      handoff_osc[rank].push_back(handoff_osc_open[rank]);
+      handoff_osc_shown[rank] = 0;
+    end
+  endfunction
+
   task automatic handoff_watch();
     bit window_q;
     window_q = 0;
@@ -67,6 +92,7 @@
       if (handoff_recording && phyupd_req && phyupd_ack && !window_q)
         handoff_windows.push_back(cycle - handoff_from);
       window_q = phyupd_req && phyupd_ack;
+      handoff_osc_read();
       if (!handoff_recording || !(cmd_valid && cmd_ready) || int'(cmd_rank) >= RANKS) continue;
       if (ver_cfg.pat_rd ? cmd_type == CMD_RD
                          : cmd_type == CMD_MRR && int'(cmd_mr_addr) == ver_cfg.pat_mra)
@@ -80,6 +106,8 @@
     handoff_windows.delete();
     for (int r = 0; r < RANKS; r++) begin
       handoff_osc_runs[r] = 0;
+      handoff_osc[r].delete();
+      handoff_osc_shown[r] = 0;
       for (int l = 0; l < LANES; l++) begin
         handoff_ups[r][l] = 0;
         handoff_downs[r][l] = 0;
@@ -131,10 +159,9 @@
 
   // Every group of every rank moves by a few steps, the write side as its
   // oscillator sees it.
-  function automatic void handoff_shift(gly_rng pick, output int count_before[RANKS][GROUPS]);
+  function automatic void handoff_shift(gly_rng pick);
     for (int r = 0; r < RANKS; r++) begin
       for (int g = 0; g < GROUPS; g++) begin
-        count_before[r][g] = chan.osc_count(r, g, cycle);
         chan.wr_shift[r][g] = pick.range(HANDOFF_SHIFT_LOW, HANDOFF_SHIFT_HIGH)
             * (pick.chance(50) ? 1 : -1);
       end
@@ -152,14 +179,56 @@
     return code;
   endfunction
 
+  // The write loop from the rank's last three measurements, the baseline and the
+  // two of settle. The start of the read range that age counts from lies between
+  // the first count read's presentation and its acceptance, so the step is given
+  // as a range.
+  function automatic void handoff_write_step(string what, int rank, int count_before,
+                                             int count_now, output int low, output int high);
+    int size;
+    int swap;
+    longint unsigned done[3];
+    longint rate;
+    longint age_low;
+    longint age_high;
+    handoff_osc_t last;
+    size = handoff_osc[rank].size();
+    low = 0;
+    high = 0;
+    if (size < 3) begin
+      tb_error($sformatf("%s: rank %0d has %0d oscillator measurements, expected a baseline and two in settle",
+                         what, rank, size));
+      return;
+    end
+    for (int i = 0; i < 3; i++)
+      done[i] = handoff_osc[rank][size - 3 + i].last + longint'(track_latency[rank] / BEATS + 3);
+    rate = gly_ref_pkg::osc_rate(0, count_now, count_before, longint'(done[1] - done[0]),
+                                 TRACK_KI_SHIFT);
+    rate = gly_ref_pkg::osc_rate(rate, count_now, count_now, longint'(done[2] - done[1]),
+                                 TRACK_KI_SHIFT);
+    last = handoff_osc[rank][size - 1];
+    age_low = longint'(TRACK_OSC_WAIT / 2) + longint'(done[2] - last.taken);
+    age_high = longint'(TRACK_OSC_WAIT / 2) + longint'(done[2] - last.shown) + 2;
+    low = gly_ref_pkg::osc_write_step(count_now, count_before, rate, age_low, TRACK_GAIN, FINE_W);
+    high = gly_ref_pkg::osc_write_step(count_now, count_before, rate, age_high, TRACK_GAIN, FINE_W);
+    if (low > high) begin
+      swap = low;
+      low = high;
+      high = swap;
+    end
+  endfunction
+
   // training of both ranks, settle after a shift of the channel, then tracking
   task automatic t_settle(string name, bit shifted);
     gly_rng pick;
     handoff_codes_t trained;
     handoff_codes_t handed;
     int count_before[RANKS][GROUPS];
-    int expected_wr;
-    int step;
+    int expected_low;
+    int expected_high;
+    int step_low;
+    int step_high;
+    int steps_open;
     int rounds;
     int misses;
     int wrong_moves;
@@ -199,7 +268,9 @@
     handoff_take(trained);
     for (int r = 0; r < RANKS; r++)
       for (int l = 0; l < LANES; l++) handoff_last_rd[r][l] = trained.rd[r][l];
-    if (shifted) handoff_shift(pick, count_before);
+    for (int r = 0; r < RANKS; r++)
+      for (int g = 0; g < GROUPS; g++) count_before[r][g] = chan.osc_count(r, g, cycle);
+    if (shifted) handoff_shift(pick);
     settle_start = cycle;
     handoff_from = cycle;
     handoff_recording = 1;
@@ -257,27 +328,32 @@
     // write codes by the oscillator correction of each group
     write_worst = 0;
     write_channel_worst = 0.0;
+    steps_open = 0;
     for (int r = 0; r < RANKS; r++) begin
       for (int g = 0; g < GROUPS; g++) begin
-        step = shifted ? gly_ref_pkg::osc_write_step(chan.osc_count(r, g, cycle),
-                                                     count_before[r][g], 0, 0, TRACK_GAIN, FINE_W)
-                       : 0;
+        handoff_write_step(name, r, count_before[r][g], chan.osc_count(r, g, cycle), step_low,
+                           step_high);
         for (int b = 0; b < GROUP_BITS; b++) begin
           int lane;
+          int miss;
           lane = g * GROUP_BITS + b;
-          expected_wr = clamp_code(trained.wr[r][lane] + step);
-          if (abs_int(handed.wr[r][lane] - expected_wr) > abs_int(write_worst))
-            write_worst = handed.wr[r][lane] - expected_wr;
+          expected_low = clamp_code(trained.wr[r][lane] + step_low);
+          expected_high = clamp_code(trained.wr[r][lane] + step_high);
+          miss = 0;
+          if (handed.wr[r][lane] < expected_low) miss = handed.wr[r][lane] - expected_low;
+          if (handed.wr[r][lane] > expected_high) miss = handed.wr[r][lane] - expected_high;
+          if (abs_int(miss) > abs_int(write_worst)) write_worst = miss;
           write_channel_worst = worse(write_channel_worst,
                                       real'(handed.wr[r][lane]) - chan.true_wr_centre(r, lane, cycle));
-          if (handed.wr[r][lane] != expected_wr) begin
+          if (miss != 0) begin
             misses++;
-            tb_error($sformatf("%s rank %0d lane %0d: write code %0d at hand-off (%0d before settle), the oscillator step %0d gives %0d",
-                               name, r, lane, handed.wr[r][lane], trained.wr[r][lane], step,
-                               expected_wr));
+            tb_error($sformatf("%s rank %0d lane %0d: write code %0d at hand-off (%0d before settle), the oscillator step %0d to %0d gives %0d to %0d",
+                               name, r, lane, handed.wr[r][lane], trained.wr[r][lane], step_low,
+                               step_high, expected_low, expected_high));
           end
           track_write_trained[r][lane] += chan.wr_shift[r][g];
         end
+        if (step_low != step_high) steps_open++;
       end
     end
 
@@ -299,11 +375,12 @@
     track_sampling = 0;
     track_report(name, TRACK_TOLERANCE, tracked_read, tracked_write, over);
     track_stop(name, stop_clocks);
-    ver_note = $sformatf("%s, settle %0d clocks in %0d rounds, at hand-off read %0.2f from the channel (limit %0d), write %0d from the oscillator step (write %0.2f from the channel), %0d misses, %0d lanes moved faster than a step per round, then tracking read %0.2f write %0.2f (limit %0d), %0d lanes over, %0d gate and %0d oscillator spacings, %0d window types and %0d sweep reads checked",
+    ver_note = $sformatf("%s, settle %0d clocks in %0d rounds, at hand-off read %0.2f from the channel (limit %0d), write %0d from the oscillator step (%0d groups with a step range, write %0.2f from the channel), %0d misses, %0d lanes moved faster than a step per round, then tracking read %0.2f write %0.2f (limit %0d), %0d lanes over, %0d gate and %0d oscillator spacings, %0d window types and %0d sweep reads checked",
                          shifted ? $sformatf("centres shifted by %0d to %0d steps", HANDOFF_SHIFT_LOW,
                                              HANDOFF_SHIFT_HIGH) : "no shift",
                          handoff - settle_start, rounds, read_worst, HANDOFF_TOLERANCE,
-                         write_worst, write_channel_worst, misses, wrong_moves, tracked_read,
+                         write_worst, steps_open, write_channel_worst, misses, wrong_moves,
+                         tracked_read,
                          tracked_write, TRACK_TOLERANCE, over, dut.u_chk_order.gate_checks,
                          dut.u_chk_order.osc_checks, dut.u_chk_order.window_checks,
                          dut.u_chk_order.sweep_reads);

@@ -6,6 +6,7 @@
   localparam int TRACK_OSC_PERIOD = 2000;
   localparam int TRACK_OSC_WAIT = 200;
   localparam int TRACK_INTERVAL = 1024;
+  localparam int TRACK_KI_SHIFT = 14;
   localparam int TRACK_STOP_BOUND = 20_000;
   localparam int TRACK_FAIR_WIN_LEN = 8;
   localparam int TRACK_FAIR_PERIOD = 1000;
@@ -559,8 +560,8 @@
     end
   endtask
 
-  task automatic track_params(int kp_shift = 6, int ki_shift = 14, int interval = TRACK_INTERVAL,
-                              int rounds = 16);
+  task automatic track_params(int kp_shift = 6, int ki_shift = TRACK_KI_SHIFT,
+                              int interval = TRACK_INTERVAL, int rounds = 16);
     ver_write(REG_TRK_CFG, {16'(interval), 8'h0, 4'(ki_shift), 4'(kp_shift)});
     ver_write(REG_TRK_PRED, {16'(TRACK_OSC_BOUND), 16'(TRACK_LEAD)});
     ver_write(REG_TRK_OSC, {16'(TRACK_OSC_WAIT), 16'(TRACK_OSC_PERIOD)});
