@@ -72,44 +72,11 @@ Failing tests
   3.02 steps against the limit of 3, where it was 2.91 before the changes to
   the update engine, the command hold and the write loop. The read loop is
   unchanged and has no margin at this point.
-* ``track_stop_osc`` fails: clearing ``CTRL.TRK_EN`` a few clocks into a
-  tracking window ends the window about two clocks later with the acknowledge
-  still high, so groups that trail their targets are not applied, where the
-  specification lets the window run to its end. The oscillator part of the
-  test passes. A change of gly_upd that let an acknowledged tracking window
-  run on made the test pass, but the update unit testbench then missed a
-  window done in its four-rank build, so it is not part of the design. The
-  test was run on that change only.
 * ``settle_no_drift`` fails: without a shift of the channel, settle moves six
   read codes by two steps (for example from 173 to 171), each of which
   started within one step of the channel's centre. Every code ends within one
   step of the centre at hand-off, but the test allows a code that starts that
   close to move by one step at most.
-* ``apply_withdraw`` fails with 2 errors and no failure of
-  ``gly_chk_handshake``. The firmware request is withdrawn 1 clock after the
-  aborted step ends and 1 clock after the timed-out one, and it is raised
-  again after each cleanup as the test expects. ``gly_chk_order`` fails both
-  raises ("firmware window requested without CTRL.APPLY"), because it clears
-  its record of ``CTRL.APPLY`` at ``CTRL.START``. The end-of-test check that
-  some command was held by backpressure also fails, because the program's
-  commands are now held back by the firmware request and none reaches the
-  controller.
-* ``track_apply_limit`` fails with 1 error and no failure of
-  ``gly_chk_handshake``: ``gly_chk_order`` fails a firmware request raised
-  at clock 180,480 ("firmware window requested without CTRL.APPLY"), after
-  the last stop of tracking and 181 clocks before the run ends. The likely
-  cause is the one given for ``apply_withdraw``, with the ``CTRL.APPLY`` of
-  the test still pending, but it has not been traced. The test's own checks pass: in the firmware window
-  155 read codes moved, 115 of them by two steps and none by more, with 28
-  tracking targets and 151 channel centres more than two steps away at the
-  grant.
-* ``stop_precharge`` fails: ``gly_chk_order`` reports four cleanups (ranks 0
-  and 1, entry 1) that send an MR command (MR 0, bank 5) where it expects
-  nothing more. The test's own checks pass (13 stops, 13 precharges checked,
-  0 misses). It fails in the same way without the command hold. Whether the
-  checker's model of a table step's cleanup or the design is wrong has not
-  been found.
-
 
 Features not built
 ------------------
@@ -210,14 +177,6 @@ Weaknesses
   so their coverage is not measured.
 * The corner builds of the test target use four groups and train two
   channels each.
-* A whole CI run (``bash .ci/run`` on a clean clone, empty HOME, no shared
-  folder) took 50 minutes 57 seconds on 8 cores, against an aim of about 30,
-  and used 220 CPU-minutes of user time. The testbench builds take about a
-  third of the wall time, because the hand-off class of the top-level tests
-  compiled to one C++ function that took 12 CPU-minutes. That class was
-  split after the run, and the split has not been timed. On 2 cores the run
-  is estimated at about 115 minutes from its CPU time, within the limit of
-  120 minutes by a small margin, and has not been run there.
 * The ``phyupd_ack`` input and the ledger head feed several thousand flop
   enables. After placement of the layout build their paths have 992 ps and
   895 ps of setup slack at the slow corner. In the default build they are
@@ -277,11 +236,6 @@ Weaknesses
   restart, abort, timeout and stuck cleanup through models whose timing is
   its own. It does not check the DRAM's rows and training modes after a
   cleanup, and it runs no abort during a step's exit range.
-* Found by reasoning and not run: while a firmware request of
-  ``CTRL.APPLY`` waits for its grant, tracking presents no command, so a
-  tracking stop that must close a row waits for the grant as well. Tracking
-  has no step timeout, so a controller that never grants keeps such a stop
-  from ending.
 * The command unit testbench ties the command hold low. The hold is checked
   at its source by the update unit testbench (it leads every training and
   firmware request by a clock) and at the command port by
