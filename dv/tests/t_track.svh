@@ -567,10 +567,6 @@
     ver_write(REG_TRK_OSC, {16'(TRACK_OSC_WAIT), 16'(TRACK_OSC_PERIOD)});
     ver_write(REG_TRK_GAIN, 32'(16'(TRACK_GAIN)));
     ver_write(REG_SETTLE_CFG, 32'(8'(rounds)));
-    // the specified loop settings, with the detector slope of 16 per step of
-    // peak data jitter that firmware takes from the channel
-    ver_write(REG_TRK_LOOP, {8'(4), 8'(16 * ((chan.jitter > 0) ? chan.jitter : 1)), 4'(0), 4'(7),
-                             4'(1), 4'(8)});
   endtask
 
   // leveling and gate preset
