@@ -203,9 +203,10 @@ the top-level test list (``make test``) unless a make target is named.
        the code moves one step, the offset after the window freezes near -1
        and the error reaches -3 before every later window.
      - high
-     - Not fixed. Targets lead by ``TRK_PRED.LEAD``, but no loop built so far
-       keeps the budget of that window under one step at three steps of
-       jitter (see the known issues).
+     - Targets lead by ``LEAD`` plus half the pass interval and round toward
+       a clear rate, the rate is shared by a group, and the acquisition budget
+       of the design description sums to 0.74 step on average. The loop model
+       still misses on about 2 % of lanes, so the ramp tests are listed.
      - ``track_ramp_late``, ``track_ramp_late_mirror`` (phase 200 starts a
        twentieth of a step in), ``track_ramp_handoff``,
        ``track_ramp_handoff_mirror``
@@ -214,9 +215,9 @@ the top-level test list (``make test``) unless a make target is named.
        steps of jitter all 160 lanes pass together in about 1.5 % of rounds,
        so a working loop runs to its round limit and reports not settled.
      - high
-     - Not fixed. Settle still ends after eight rounds without a travelling
-       lane. A settle with a fixed number of rounds and an averaged check was
-       built and removed with the loop it belonged to.
+     - Settle runs ``SETTLE_CFG.ROUNDS`` rounds and then checks each live
+       lane's innovation averaged over the last ``2^SETTLE_CHK.CHECK`` rounds
+       against ``SETTLE_CHK.BOUND`` (4.8 times that average's deviation).
      - ``track_ramp_handoff`` and ``track_ramp_handoff_mirror`` (four
        settles each), ``settle_offset``, ``settle_no_drift``,
        ``track_settle``
@@ -226,9 +227,11 @@ the top-level test list (``make test``) unless a make target is named.
        steps behind. In a traffic gap with targets written only on votes the
        last target is reached and the error grows to -4.
      - high
-     - Partly fixed. Each shadow code carries the step limit of the write
-       that made it pending. Settle targets are not written with the tracking
-       lead.
+     - Each shadow code carries the step limit of the write that made it
+       pending. Settle read targets carry the tracking lead, and a restart's
+       settle write targets lead by the interval of settle's windows. Every
+       read target is rewritten at each pass interval, and a phase advances
+       by its rate through a traffic gap.
      - ``track_restart_slow``, ``track_traffic_gap``
    * - T4
      - A controller that counts 8,000 clocks from its previous grant, with a
@@ -242,8 +245,9 @@ the top-level test list (``make test``) unless a make target is named.
      - A detector scaled by the leading one of its vote count has a gain
        between 1 and 2, so a quiet lane dithers and its phase noise doubles.
      - medium
-     - Not fixed. The read loop scales its vote difference by
-       ``KP_SHIFT`` for an interval, so its gain follows the traffic.
+     - A lane is measured once its collection holds ``2^TRK_LOOP.VOTES``
+       votes, with the votes' age in the prediction, and a group's innovation
+       sum is scaled by a constant reciprocal of its live-lane count.
      - ``track_traffic_mix``
    * - T6
      - The channel model draws one whole-step jitter value per lane and
