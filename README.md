@@ -55,15 +55,22 @@ only inside an update window that the controller grants.
   step limit of the write that made it pending, so a tracking target moves
   at most two fine steps in a window of any type. No new command is
   presented while a training or firmware window is requested.
-- Settle of all ranks together before hand-off, with at least 64 reads per
-  rank in every round until eight rounds in a row move no lane. Tracking
-  follows: read drift from edge votes through a phase and drift-rate loop
-  whose targets are extrapolated to the next grant, write drift from
-  DQS-oscillator counts with a firmware gain and the same extrapolation,
-  rounded toward the drift once its rate is clear and with the rate kept
-  through settle, implausible counts discarded and reported, at most two
-  fine steps per code per window. The tracking target is not met (see the
-  results).
+- Settle of all ranks together before hand-off: a fixed number of rounds of
+  the tracking read loop at full slew, one training window each, then a
+  check of every live lane's averaged innovation. Its phases and rates go on
+  into tracking, and a restart of tracking goes through settle again.
+- Read tracking from edge votes on the controller's traffic. A lane is
+  measured once its collection holds a fixed power-of-two number of votes,
+  with the votes' age in the prediction. The phase is kept per lane and the
+  drift rate per group, from the mean innovation of its live lanes through a
+  reciprocal table. Every target is rewritten at each pass interval, led
+  about one grant interval ahead and rounded toward a clear rate.
+- Write tracking from DQS-oscillator counts with a firmware gain and the same
+  lead and rounding, implausible counts discarded and reported. At most two
+  fine steps per code per window. A stop of tracking withdraws an
+  unacknowledged firmware request and ends without a grant.
+  The tracking target is met in some runs and missed by a fraction of a step
+  in others (see the results).
 
 The known-issues list (doc/known_issues.rst) names every feature not built yet,
 every failing test and every missed target.
@@ -88,21 +95,10 @@ coverage and mutants) and ends with its wall and CPU time and a count of
 passed and failed checks. `make synth`, `make netlist` and `make pnr` run
 outside it.
 
-On four cores or more the targets run side by side and coverage starts when
-the test target ends. On fewer cores they run one after the other. Within
-the test target the unit testbenches, the top-level build and the corner
-builds start together, and the tests of each build start when it is built.
-The corner builds leave out coverage, because `make coverage` reads none of
-their runs, and compile their C++ at `-O0`, because their runs are short.
-Each mutant row builds without coverage, a training-only row at `-O0` as
-well, and the rows that build the same testbench wait for the first of them,
-so that they reuse its compiled files.
-
-Every C++ compile of a Verilator build goes through `scripts/compile.sh` and
-ccache, with the cache in `build/ccache`. A generated file that holds only
-coroutines (the processes of the tests) is compiled at `-O0`, because the
-optimizer takes minutes over each of them and they run rarely. The other
-files keep Verilator's default optimization.
+On four cores or more the targets run side by side. Every Verilator build
+compiles through `scripts/compile.sh` and ccache (cache in `build/ccache`),
+which compiles the generated files that hold only test processes at `-O0`.
+The corner builds leave out coverage, which reads none of their runs.
 
 ## Measured results
 
