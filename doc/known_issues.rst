@@ -11,134 +11,124 @@ the test, and reports the failure without failing the run.
 Failing tests
 -------------
 
-* ``track_target`` fails: under the ramp of one fine step per 4,000 clocks
-  with grants every 8,000 clocks and three steps of jitter, after full
-  training of both ranks, 4 lanes exceed the limit of 3 fine steps and the
-  worst read error is 3.56 steps (write 1.58). The worst read lane of rank 1
-  froze at an offset of -1.57 steps after its first saturated window and
-  that of rank 0 at -0.59. The window checker counts 106 codes, over 50
-  windows, that moved less than two steps while their true target lay more
-  than 2.75 steps away. A code handed over on its centre stays the drift of
-  one grant interval behind its target after the first window, and a window
-  moves a code by at most two steps. Before the changes to the gate settings
-  of the tests and to the update engine the same test reached 3.22 steps
-  with 3 lanes over.
-* ``track_settle`` fails: read codes are within 1.26 steps of their centres at
-  hand-off and within 2.86 steps over 40,000 clocks of tracking, but after the
-  first tracking window every lane is more than one step (up to 2.87) from the
-  centre ``TRK_PRED.LEAD`` clocks ahead. With 8,000 clocks from the last
-  settle window to the first tracking window, only a code handed over between
-  one and two steps ahead of its centre would pass both checks.
-* ``track_stop`` fails: after the restart through settle, read codes are 2.94
-  steps behind the centre ``TRK_PRED.LEAD`` clocks ahead after the first
-  window (160 lanes), for the reason given for ``track_settle``. The tracking
-  error then stays within 2.93 steps.
+Figures are those of one run of ``bash .ci/run`` on the current design. The
+tracking figures move by a fraction of a step with the timing of a run, and
+the same design met or missed the tracking target (``track_target``) in
+runs whose register writes differed by one.
+
 * ``track_ramp_handoff`` fails: of the four ramps that start at hand-off,
   200, 2,000, 4,000 and 7,800 clocks after a grant slot, the worst read
-  errors are 3.00, 3.44, 4.05 and 3.00 steps. The first case also finds no
-  tracking window at which to check the target's age.
+  errors are 3.01, 3.45, 4.06 and 3.00 steps (14, 5, 74 and 0 lanes over).
+  A ramp that turns against the previous case's direction finds the rate
+  that the restart kept with the wrong sign, and settle's rounds without
+  rate learning are too few to turn it.
 * ``track_ramp_handoff_mirror`` fails: the same ramps with the directions
-  swapped reach 4.00, 2.45, 4.05 and 2.99 steps.
+  swapped reach 3.01, 3.45, 3.06 and 4.00 steps.
 * ``track_ramp_late`` fails: ramps that start after 100,000 quiet clocks of
-  tracking reach 4.00, 3.45, 4.05 and 4.00 steps of read error at the four
-  phases, with codes that move less than two steps toward a target three
-  steps away.
+  tracking reach 3.00, 3.45, 3.05 and 3.00 steps of read error at the four
+  phases. The read loop's budget of the first saturated window closes on
+  average (0.74 step in the design description) but not for every lane.
 * ``track_ramp_late_mirror`` fails: the same ramps with the directions
-  swapped reach 4.00, 3.45, 4.05 and 4.00 steps.
-* ``track_traffic_gap`` fails: while the controller's traffic stops for
-  20,000 clocks the votes fall from about 300 to 8 per lane per 1,000
-  clocks, the read loop's targets stop moving, and 59 codes take one step
-  where two were due. The worst read error is 5.50 steps.
-* ``track_restart_slow`` fails: a restart of tracking under the ramp with
-  grants every 8,000 clocks hands over after 145,989 clocks, and the read
-  and write codes are then 49.5 and 124.5 steps behind. Before the stop the
-  worst read error is 3.50 steps.
-* ``track_late_grant`` fails on the tracking target (read error 3.75 steps,
-  7 lanes). Its own measure of a late grant holds: a slot granted 1,000
-  clocks late costs 0.25 steps, which come back at the next slot of the
-  grid, and a moved grid costs 0.25 steps once.
+  swapped reach 3.00, 2.45, 3.05 and 4.00 steps.
 * ``track_traffic_mix`` fails: with 80 % of the controller's reads on rank 0
-  and 20 % on rank 1 the worst read error under the ramp is 3.50 steps (9
-  lanes), and rank 1's codes are off the centre by more than half a step in
-  42 % of the quiet samples against 81 % for the busier rank 0.
-* ``settle_offset`` fails: every write code of rank 1 ends settle one step
-  below the test's prediction (for example 169 where 170 was expected from
-  an oscillator step of -4). The test predicts the settle write step with a
-  rate of 0, as the write loop worked before it kept its rate through settle
-  and rounded toward the drift. The specification now adds the rate term and
-  the directed rounding, and the test's prediction has not been brought to
-  it. The read codes pass (within 1.00 step of the channel at hand-off).
-* ``track_restart_drain`` fails: after the restart the worst read error is
-  3.02 steps against the limit of 3, where it was 2.91 before the changes to
-  the update engine, the command hold and the write loop. The read loop is
-  unchanged and has no margin at this point.
-* ``settle_no_drift`` fails: without a shift of the channel, settle moves six
-  read codes by two steps (for example from 173 to 171), each of which
-  started within one step of the channel's centre. Every code ends within one
-  step of the centre at hand-off, but the test allows a code that starts that
-  close to move by one step at most.
+  and 20 % on rank 1 the worst read error under the ramp is 3.50 steps (2
+  lanes of rank 1).
+* ``track_restart_slow`` fails before its stop: under the ramp the worst
+  read error before the stop is 3.50 steps (rank 1). The restart itself
+  converges with grants every 8,000 clocks: settle hands over after 146,017
+  clocks and the worst errors after it are 2.50 steps read and 1.50 write,
+  with no lane over.
+* ``track_stop`` fails: before the stop the worst read error is 3.75 steps
+  on a channel with one step of jitter (see ``track_target_low_jitter``).
+  After the restart codes are 2.09 steps from the centre ``LEAD`` clocks
+  ahead after the first window, where the test still expects one step. The
+  specification gives no such bound, and the test has not been brought to
+  the specification of the present settle.
+* ``track_target_low_jitter`` fails: with one step of jitter the worst read
+  error is 3.74 steps (32 lanes over, write 1.74). The tests leave
+  ``TRK_LOOP.DET_GAIN`` at its reset value of 48, which is the slope for
+  three steps of jitter, so at one step the loop gain is three times too
+  high. With the slope of 16 that the specification gives for one step,
+  this test passes but settle winds the group rates up while the detector
+  saturates (see the weaknesses).
+* ``track_osc_bound`` fails: after the implausible count is discarded, the
+  worst read error under the write ramp is 4.00 steps (rank 1 lane 12,
+  channel with one step of jitter), for the reason given for
+  ``track_target_low_jitter``. The discard and its report pass.
+* ``track_fair`` fails: one rank-1 group of the largest error class waited 4
+  windows (bound 3 for ``WIN_LEN`` 8 and 31 groups in the class). Groups
+  that join that class ahead of a waiting group delay it as the
+  specification allows, so the test's bound holds only while the class keeps
+  its members.
+* ``track_settle`` fails: at hand-off one read code is 2.65 steps from the
+  channel (limit 2), and after the first tracking window read codes are
+  1.11 steps behind the centre ``LEAD`` clocks ahead where the test allows
+  one. Settle now writes its targets with the tracking lead, and the test's
+  bounds predate that.
+* ``settle_offset`` fails with 67 misses: rank 0's write codes end settle
+  one step above the reference model's prediction (for example 144 where
+  the oscillator step of -3 gives 143), and three read codes end 2 steps
+  from the channel where the test allows one. The prediction follows the
+  specification's write step with the rate term and directed rounding, and
+  the test's read bound predates the settle that carries the lead.
+* ``settle_no_drift`` fails: without a shift of the channel, settle moves
+  seven read codes by two steps (for example from 97 to 95), each of which
+  started within one step of the channel's centre. The test allows a code
+  that starts that close to move by one step at most, which the
+  specification does not give.
+* ``abort_track`` fails: before its restart the worst read error is 3.72
+  steps on a channel with one step of jitter, for the reason given for
+  ``track_target_low_jitter``. The abort into a pending and into an open
+  tracking window is ignored as specified, and after the restart the worst
+  errors are 2.20 steps read and 1.78 write.
+* ``unit_trk`` fails: in the tracking unit testbench ``settle_ramp_1``
+  hands codes over 1.55 steps behind the centre on average (limit 1), with
+  one step of jitter and the detector slope of three. In one of its three
+  configurations ``settle_ramp_3`` (1.13 steps) and ``restart_write`` also
+  fail, since the settle write lead of a restart and the read loop were
+  built side by side and that configuration has not been brought to both.
+
 
 Features not built
 ------------------
 
 * ``make pnr`` lays out the eight units one at a time, each at the layout
   size (one rank of four groups of four bits) from the one configuration and
-  constraint file. Only gly_cmp (18,939 cells, no macro) has been laid out
-  so far. It met setup and hold at the slow corner through clock-tree
-  synthesis and global routing (+174 ps setup after global routing, no hold
-  violation). Its detailed routing was stopped in the second iteration for
-  lack of time, after the first had left 4,521 violations in 43 minutes with
-  a peak of 7.0 GB. gly_cmd (14,857 cells) and gly_upd (10,656 cells, with the
-  stored error classes) were synthesized but not laid out, and gly_regs,
-  gly_seq, gly_eye, gly_lvl and gly_trk were not run. Routed timing at both
-  corners, the router's DRC count and the check that every net is routed
-  (syn/check_pnr.sh) are therefore measured for no unit, and the
+  constraint file. No unit has finished detailed routing, so routed timing
+  at both corners, the router's DRC count and the check that every net is
+  routed (syn/check_pnr.sh) are measured for no unit. The best figures, each
+  from a run stopped in detailed routing for lack of time on a machine
+  shared with simulation jobs, are these.
+
+  ========  ======  ==================  ===============  ==========================
+  Unit      Cells   Setup slack after   Hold slack       Router violations by
+                    global routing      (slow corner)    iteration
+  ========  ======  ==================  ===============  ==========================
+  gly_cmp   18,939  +174 ps             met              4,521
+  gly_upd   11,263  +357 ps             +28 ps           4,238, 813, 691 (partial)
+  gly_cmd   14,872  +305 ps             met              4,033, 549
+  ========  ======  ==================  ===============  ==========================
+
+  gly_regs, gly_seq, gly_eye, gly_lvl and gly_trk were not run, and the
   ``phyupd_ack`` and ledger-head paths have not been timed in a placed unit.
-  On this machine, shared with other jobs, a unit of about 19,000 cells spent
-  40 minutes in global routing, most of it in pin access, and 24 minutes in
-  pin access again before the detailed router started.
 * A unit has 3,900 to 5,200 port bits, most of them the configuration and
   code interfaces. Its pins are packed one track apart and its core is sized
   at 30 % utilization for their perimeter, so its global routing uses about
   11 % of the resources.
-* The read loop starts afresh at every start of tracking. Over settle's eight
-  quiet rounds a lane's drift rate is too rough to extrapolate. Seeded into
-  tracking it made ``track_fair`` and ``track_settle_write`` fail, and used
-  for a lead at hand-off it made ``track_target_low_jitter`` and
-  ``track_clamp`` fail. A rate per rank from the net moves of all its lanes
-  over the last four settle rounds, used both to seed tracking and to lead
-  the hand-off codes, made ``settle_no_drift`` pass and kept every passing
-  test passing, but ``track_target`` reached 3.26 steps with 8 lanes over and
-  ``track_stop`` overshot to 3.98 steps, because the rates measured during
-  settle came out about 1.6 times the ramp. It is not part of the design.
 
 Missed targets
 --------------
 
-* Tracking error: the target is 3 fine steps. With three steps of channel
-  jitter the best figure measured is 3.22 steps of read error
-  (``track_target``, 3 lanes over), on the design before the changes to the
-  update engine and to the gate settings of the tests. The current design
-  reaches 3.56 steps (4 lanes over), with the worst read lanes frozen at
-  -1.57 steps (rank 1) and -0.59 steps (rank 0) after their first saturated
-  window. With one step of jitter the target is met at 2.58 steps
-  (``track_target_low_jitter``), with the worst lanes frozen at -0.59. Ramps
-  that start at other phases against the grant grid reach 3.4 to 4.05 steps
-  (``track_ramp_handoff``, ``track_ramp_late`` and their mirrors). A code
-  handed over on its centre lags by the drift of one grant interval at the
-  first window, and a window moves a code by at most two steps. Three
-  earlier loops missed the figure. A fourth, a read loop with vote
-  collections of a fixed size, rates per group from the mean innovation,
-  targets rewritten every 512 clocks and rounded toward the rate, and a
-  settle of fixed rounds that hands its phases and rates to tracking,
-  reached 3.55 steps (3 lanes over, all in the acquisition after hand-off)
-  and made ``settle_offset``, ``abort_track`` and ``track_fair`` fail, so it
-  is not part of the design. The reference model of that loop, closed over
-  a statistical copy of the channel and swept over interval, vote count,
-  gains, lead and a phase correction shared by the group, missed the target
-  in at least 4 of 128 runs of one group at every setting tried (worst 3.4
-  steps). The limit it runs into is the read detector's resolution inside
-  one step, given below under the weaknesses.
+* Tracking error: the target is 3 fine steps under the ramp of one step
+  per 4,000 clocks with grants every 8,000 clocks. ``track_target`` met it
+  in the measured CI run (worst read error 2.55 steps, write 1.55, no lane
+  over), and with one more register write in the tests' setup, which moves
+  the timing of the run, the same design missed it by one lane (3.53 steps).
+  The loop's model (``scripts/read_loop_budget.py``) misses 3 steps on 46 of
+  1,920 lanes (worst 3.50), and the ramps that start at other phases
+  against the grant grid reach 3.0 to 4.06 steps (``track_ramp_handoff``,
+  ``track_ramp_late`` and their mirrors). The target is therefore not met
+  with margin.
 * Clock: the default build meets 2.78 ns at the floorplan stage only, and no
   unit has routed timing yet. The earlier layout of the whole top at the
   layout size met setup and hold after clock-tree synthesis, and after global
@@ -199,19 +189,17 @@ Weaknesses
   controller grants at once.
 * ``track_fair`` bounds the wait of a pending group by the windows it takes,
   which holds only while the largest error class keeps its members. Groups
-  that join that class ahead of a waiting group delay it legitimately, so the
-  test's outcome follows the read targets. It failed with three of six read
-  loop variants tried during development.
+  that join that class ahead of a waiting group delay it legitimately, so
+  the test's outcome follows the read targets, and it fails with the present
+  read loop.
 * The settle case of the tracking unit testbench checks the codes at hand-off
   only and prints the tracking error after it.
-* The read detector cannot resolve the centre inside one step. The channel
-  draws one integer jitter value per lane and burst, so at a fixed code a
-  lane's votes do not depend on where the centre lies between two codes. A
-  lane at rest holds either of them, and its offset before a ramp lies
-  anywhere between -1 and 1 step. With the two-step limit and grants every
-  8,000 clocks a code that rests just under one step below its centre when a
-  ramp starts reaches nearly 3 steps of error even when every later window
-  moves it two steps, so the tracking target leaves no margin for it.
+* With whole-step data-lane jitter (the channel's ``integer_jitter``, used
+  only by ``track_target_integer_jitter``) the read detector cannot resolve
+  the centre inside one step, because at a fixed code a lane's votes do not
+  depend on where the centre lies between two codes. That test passes in
+  the measured run (2.75 steps). The default channel draws data-lane jitter
+  in 1/64 of a step.
 * A window with budget left waits for shadow writes that are on their way
   into the class registers. A stream of writes, at least one every second
   clock, to pairs that the window has not applied and that each leave their
@@ -220,14 +208,6 @@ Weaknesses
   clocks.
 * On the netlist the shadow limit flags are not visible, so ``gly_chk_step``
   and ``gly_chk_carry`` do not check the two-step limit there.
-* In ``track_target`` some rank-1 groups keep their codes at the first
-  tracking window after hand-off. A window with budget left could end while a
-  shadow write was still on its way into the class registers, which lag an
-  accepted write by up to three clocks. That is fixed (see "Update window" in
-  the interface specification). ``track_target`` still fails with the same
-  figures after the fix (3 lanes over, worst read error 3.22 steps), and
-  whether rank-1 groups still keep their codes at the first window has not
-  been checked.
 * Mutant row 21 is caught only by the sequencer unit testbench, whose compare
   model lets ``idle`` trail a read by two clocks as the design allows.
   gly_cmp trails by one, so at the top level the fault only starts the next
@@ -250,13 +230,6 @@ Weaknesses
   ranks within a burst.
 * The job port's accepted, accepted-kind and ledger-empty outputs feed no
   unit. A lint waiver covers them.
-* A restart of tracking while the controller grants only every 8,000 clocks
-  does not settle under the tracking ramp of one step per 4,000 clocks.
-  Settle needs a training window per round, its 16 rounds end without a quiet
-  run, and read codes are about 30 steps behind when tracking resumes. The
-  restart tests let the controller grant at once until the hand-off.
-* After a restart of tracking the worst read error is 2.93 steps
-  (``abort_track``) against the limit of 3.
 * The order checker (gly_chk_order) follows the program only. It does not
   follow settle or tracking traffic. At a Vref point other than the nominal
   one it checks the shape of each lane's walk but not its start code or
@@ -269,6 +242,37 @@ Weaknesses
   pointer's next-value nets, because synthesis duplicates the pointer and only
   the copy drives the head. A buffer placed between those nets and the copy
   would hide it again. The report prints the number of flops it found.
+* ``TRK_LOOP.DET_GAIN`` is specified as 16 per step of peak data jitter.
+  With 16 on a channel of one step, the tests that settle or restart under
+  that channel (``abort_settle``, ``track_restart_drain``,
+  ``track_requests``, ``track_carry``) failed: the detector saturates at one
+  step, settle's group rates wind up on saturated innovations, and the lead
+  of one grant interval carries the targets tens of steps away. The tests
+  therefore leave the reset value of 48 on every channel, which makes the
+  loop gain three times too high at one step (``track_target_low_jitter``,
+  ``abort_track``, ``track_osc_bound``). The rate update during settle needs
+  a limit while the detector saturates.
+* The first oscillator count after a baseline, when it comes less than
+  65,535 clocks later, turns any shift since the baseline into rate, so a
+  static shift of 4 steps moves rank 1's write codes 5 steps in
+  ``settle_offset``.
+* Found by reasoning and not run: the write loop's rate update corrects
+  dt/2^KI_SHIFT of the rate error per count, so with ``KI_SHIFT`` 14 a count
+  32,768 to 65,534 clocks after the rank's previous one overshoots by up to
+  three times the error. A restart with a prompt settle after a stop of that
+  length, under drift that changed during the stop, is the case.
+* A count read through a lane outside its eye passes ``OSC_BOUND`` in most
+  cases, and in settle its target is applied in full.
+* One run of ``bash .ci/run`` on a clean clone with 8 cores took 39 minutes
+  47 seconds and 266 CPU-minutes (user plus system), against limits of
+  about 30 minutes and 150 CPU-minutes. The CPU estimate from timed pieces
+  before that run was 158 minutes. On 2 cores the run would take at least
+  133 minutes, over the limit of 120, and has not been run there. The
+  largest shares are the top-level simulations of the long tracking tests
+  and the testbench builds.
+* A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is
+  checked at the top level by ``stop_apply_withheld`` with the test's own
+  timing of the grants, and in the update and sequencer unit testbenches.
 * Yosys's slang front end stops at its unroll limit of 4,000 in gly_upd at the
   large corner of the tested range (four ranks of 20 groups of 8 bits), so
   that corner is linted and simulated but not synthesized.

@@ -197,7 +197,7 @@ module gly_regs_tb
         16'h0008: return A_CTRL;
         16'h0010: return A_W1C;
         16'h0014: return A_RW;
-        16'h0084, 16'h0088: return A_CONFIG;
+        16'h0084, 16'h0088, 16'h0094, 16'h0098: return A_CONFIG;
         default: ;
       endcase
       if (a >= 16'h0020 && a <= 16'h006C) return A_CONFIG;
@@ -265,6 +265,8 @@ module gly_regs_tb
       16'h005C: return 32'h0000_00FF;
       16'h0084: return 32'h07FF_07FF;
       16'h0088: return 32'hFFFF_FFFF;
+      16'h0094: return 32'hFFFF_0FFF;
+      16'h0098: return 32'h0FFF_FF07;
       default:  return 32'h0;
     endcase
   endfunction
@@ -279,6 +281,8 @@ module gly_regs_tb
       16'h0044: return 4 << 12;
       16'h0048: return 1 << 24;
       16'h0088: return 4500;
+      16'h0094: return 32'h0430_0718;
+      16'h0098: return 32'h0840_1802;
       default:  return 0;
     endcase
   endfunction
@@ -476,7 +480,7 @@ module gly_regs_tb
         cfg.gate_fraction == w[23:16] && cfg.gate_gap == w[27:24];
     ok &= cfg.gate_pattern == rw_value(16'h004C);
     w = rw_value(16'h0050);
-    ok &= cfg.trk_kp_shift == w[3:0] && cfg.trk_ki_shift == w[7:4] && cfg.trk_interval == w[31:16];
+    ok &= cfg.trk_ki_shift == w[7:4] && cfg.trk_interval == w[31:16];
     w = rw_value(16'h0054);
     ok &= cfg.trk_osc_period == w[15:0] && cfg.trk_osc_wait == w[31:16];
     ok &= cfg.trk_wr_gain == (rw_value(16'h0058) & 32'hFFFF);
@@ -486,6 +490,12 @@ module gly_regs_tb
         cfg.trk_osc_read_idx == w[20:16] && cfg.trk_osc_read_cnt == w[26:21];
     w = rw_value(16'h0088);
     ok &= cfg.trk_lead == w[15:0] && cfg.trk_osc_bound == w[31:16];
+    w = rw_value(16'h0094);
+    ok &= cfg.trk_votes == w[3:0] && cfg.trk_kp_shift == w[7:4] && cfg.trk_kr_shift == w[11:8] &&
+        cfg.trk_det_gain == w[23:16] && cfg.trk_dir_min == w[31:24];
+    w = rw_value(16'h0098);
+    ok &= cfg.settle_check == w[2:0] && cfg.settle_bound == w[15:8] && cfg.settle_reads == w[23:16] &&
+        cfg.settle_votes == w[27:24];
     check(ok, "cfg parameter fields differ from the register model");
 
     for (int p = 0; p < 16; p++) begin

@@ -102,27 +102,27 @@ The corner builds leave out coverage, which reads none of their runs.
 
 ## Measured results
 
-Figures from one `bash .ci/run` on a clean clone of the final design, except
-where the row says otherwise.
+Figures from one `bash .ci/run` on a clean clone of the design before its
+last test and documentation fixes, except where the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Read centres, 40 seeded channels, both ranks, full program | within 2 fine steps | worst 2.0 steps, no miss | `make test` (centring_0 to centring_9) |
 | Write centres, same channels | within 3 fine steps | worst 2.0 steps, no miss | `make test` (centring_0 to centring_9) |
 | Full training at the corners of the tested range, 2 channels each | read within 2, write within 3 fine steps | worst 1 step read and write, no miss | `make test` (corner_*) |
-| Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | 463,057 clocks | `make test` (budget) |
-| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000 | within 3 fine steps | 3.56 steps with three steps of jitter (missed, 4 lanes over, worst lanes frozen at -1.57 and -0.59 steps), 2.58 with one step | `make test` (track_target, track_target_low_jitter) |
-| Tracking under ramps that start at four phases against the grant grid, a traffic gap, a late grant, uneven traffic and a restart under slow grants | within 3 fine steps | missed, 3.4 to 5.5 steps (listed per test) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix, track_restart_slow) |
+| Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | 465,365 clocks | `make test` (budget) |
+| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000, channel jitter continuous | within 3 fine steps | 2.55 read and 1.55 write with three steps of jitter, no lane over (met in this run, 3.53 with one lane over in a run with one more setup write); 3.74 with one step (missed) | `make test` (track_target, track_target_low_jitter) |
+| Tracking under ramps that start at four phases against the grant grid, a traffic gap, a late grant, uneven traffic and a restart under slow grants | within 3 fine steps | ramps 2.45 to 4.06 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); restart under slow grants converges (2.50 read, 1.50 write after it), 3.50 before its stop (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix, track_restart_slow) |
 | Abort in each of the six steps, early, in the middle and in the exit range, on both ranks, then a full rerun | outcome as specified, rerun on target | passed | `make test` (abort_table to abort_write_eye, abort_early, abort_middle, abort_exit) |
 | Abort in settle, while its reads run and while its window applies | outcome as specified | passed | `make test` (abort_settle, abort_settle_traffic) |
 | Invariants on the proof build | proved | 5 of 5 unbounded | `make formal` |
-| Line and branch coverage of the design | at least 90% | 99.1% of lines, 99.4% of branches | `make coverage` |
+| Line and branch coverage of the design | at least 90% | 98.0% of lines, 97.3% of branches, without the register unit's own data (its testbench failed in that run on two new registers, fixed and run alone after it) | `make coverage` |
 | Cover points of the test plan | all reached | 11 of 11 (tests listed as failing are not asked for the every-test point) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, 0 waived | `make mutants` |
-| CI run, 8 cores | about 30 minutes | 50 minutes 57 seconds (before the split of the slowest testbench class) | `bash .ci/run` |
+| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 39 minutes 47 seconds, 266 CPU-minutes (missed, listed) | `bash .ci/run` |
 | Cells, default build | | 490,370 cells, 11 fakeram7_256x32 macros, 66,025 um2 (earlier design) | `make synth` |
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +461 ps worst setup slack, 2.32 ns minimum period (earlier design) | `make synth` |
-| Layout of gly_cmp alone at the layout size, slow corner | no negative setup or hold slack | +174 ps setup after global routing, no hold violation; detailed routing stopped with 4,521 violations left | `make pnr` (`UNITS=gly_cmp`) |
+| Layout of gly_cmp, gly_upd and gly_cmd alone at the layout size, slow corner | no negative setup or hold slack | after global routing +174, +357 and +305 ps setup, no hold violation; detailed routing stopped with 4,521, 691 and 549 violations left | `make pnr` (`UNITS=...`) |
 | Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | not measured (listed) | `make pnr` |
 | Cells, layout-size top | | 130,609 cells, 8 fakeram7_256x32 macros (earlier design) | `make netlist` (synthesis step) |
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
