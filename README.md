@@ -116,7 +116,7 @@ last test and documentation fixes, except where the row says otherwise.
 | Abort in each of the six steps, early, in the middle and in the exit range, on both ranks, then a full rerun | outcome as specified, rerun on target | passed | `make test` (abort_table to abort_write_eye, abort_early, abort_middle, abort_exit) |
 | Abort in settle, while its reads run and while its window applies | outcome as specified | passed | `make test` (abort_settle, abort_settle_traffic) |
 | Invariants on the proof build | proved | 5 of 5 unbounded | `make formal` |
-| Line and branch coverage of the design | at least 90% | 98.0% of lines, 97.3% of branches, without the register unit's own data (its testbench failed in that run on two new registers, fixed and run alone after it) | `make coverage` |
+| Line and branch coverage of the design | at least 90% | 98.1% of lines, 99.4% of branches (the register unit's data from a rerun of its fixed testbench in the same build folder) | `make coverage` |
 | Cover points of the test plan | all reached | 11 of 11 (tests listed as failing are not asked for the every-test point) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, 0 waived | `make mutants` |
 | CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 39 minutes 47 seconds, 266 CPU-minutes (missed, listed) | `bash .ci/run` |
