@@ -154,9 +154,11 @@ The read loop in ``gly_trk_pi`` visits one lane per cycle. A visit reads the
 lane's phase and settle sum from two ``gly_ram_sp`` banks and its group's rate
 from registers, and takes the group's votes from ``gly_trk_vote``. The rate
 advance over the pass interval, the rate times the age of the votes and the
-vote difference times ``DET_GAIN`` are three multiplies in one stage. The next
-stage forms the prediction and the measurement, the one after it the
-innovation, and the phase update and the write-back follow in the fifth. The
+vote difference times ``DET_GAIN`` are three multiplies in one stage, and
+the saturation test of the collection (``8 |D| >= 7 T``) is made beside them.
+The next stage forms the prediction and the measurement, the one after it the
+innovation, which it sets to 0 when a saturated lane points back from its
+bound, and the phase update and the write-back follow in the fifth. The
 write always meets the other bank, because groups start an even number of
 cycles into the pass and lanes alternate banks.
 
@@ -256,6 +258,44 @@ Change from the settings above               Misses
 A grant that comes ``d`` clocks after its 8,000-clock slot costs ``d / 4,000``
 steps that are never recovered, so the budget assumes a controller that
 grants on a fixed grid.
+
+Saturated collections
+~~~~~~~~~~~~~~~~~~~~~
+
+The detector's range is ``DET_GAIN / 16`` steps, the channel's peak jitter
+``J``. The lead of one grant interval puts a code about 2.1 steps ahead of the
+centre under the tracking ramp, which is beyond that range when ``J`` is 1. A
+settle round applies its target in full, so every code of such a channel
+reads saturated on the late side. Its measurement ``A - J`` still lies above
+the phase, and before the one-sided rule the innovation of every round
+pushed the phase and the rate further ahead. The rule drops that innovation
+and keeps the one that points past the bound, which is what a lane far from
+its centre needs in order to be pulled in.
+
+``scripts/read_loop_budget.py --settle`` runs settle rounds of the same
+arithmetic under the rising ramp, each applied in full before its reads (600
+clocks a round with prompt grants, 8,000 with grants on the grid). A restart
+keeps the rate of the ramp and carries a phase with 0.3 step of noise. The
+figures are the codes' offset from the centre at the lead at hand-off and the
+rate against the ramp.
+
+=================================  ==========  ===============  ==============
+Case                               Jitter      One-sided rule   Both signs
+=================================  ==========  ===============  ==============
+settle, 40 rounds from 4 steps     1 step      -1.13, 0.60      +49.8, 8.1
+settle, 40 rounds from 4 steps     3 steps     -0.18, 0.70      -0.18, 0.70
+restart, prompt grants             1 step      +0.47, 1.00      +178, 27
+restart, grants every 8,000        1 step      +0.62, 1.00      +60.5, 4.6
+restart, prompt grants             3 steps     +0.47, 0.99      +0.47, 1.00
+restart, grants every 8,000        3 steps     +0.48, 1.00      +0.48, 1.00
+=================================  ==========  ===============  ==============
+
+With one step of jitter a fresh settle under the ramp learns the rate only
+while a code is inside the detector's range, so 40 rounds of 600 clocks take
+it to 0.60 of the ramp (0.84 in 80 rounds, 0.99 in 160). The rule does not
+change the tracking figures above at three steps. At one step with
+``DET_GAIN`` 16 the tracking model misses 3 steps on no lane (worst 3.00),
+against 4 lanes (worst 3.49) with innovations of both signs.
 
 Write loop budget
 -----------------

@@ -785,8 +785,9 @@ Quantity      Value
 ``Pp``        ``P + floor(R * dt / 2^8)``
 ``age``       ``(t - H) mod 2^16``, read as a signed 16-bit number
 ``M``         ``A * 2^16 + floor(D * DET_GAIN * 2^12 / 2^VOTES)``
-``X``         ``M - Pp + floor(R * age / 2^8)`` when the lane is full,
-              otherwise 0
+``X0``        ``M - Pp + floor(R * age / 2^8)``
+``X``         ``X0`` when the lane is full, otherwise 0, and 0 when the lane
+              is saturated and ``X0`` has the sign opposite to ``D``
 ``P'``        ``Pp + floor(X / 2^KP_SHIFT)``, limited to
               ``+-(2^(CODE_W + 17) - 1)``
 ============  ================================================================
@@ -797,6 +798,15 @@ its centre has ``D / T`` of about ``x / J``, so ``DET_GAIN`` should be
 ``16 J``, 48 for three steps. Because every measurement has the same number
 of votes, the loop gain does not follow the traffic. The prediction of a full
 lane is taken back to ``H``, so the age of its votes adds no lag.
+
+A full lane is saturated when ``8 |D| >= 7 T``, that is when at least 15 of
+every 16 votes fall on one side. Its measurement then only bounds the centre,
+which lies at ``M`` or beyond it on the side of ``D``. An innovation that
+points back from that bound is set to 0, because a code led more than
+``DET_GAIN / 16`` steps past the centre would otherwise read as a centre
+ahead of the phase and wind the rate up. A saturated lane still counts as
+full in ``n`` below, and a saturated ``X`` of the sign of ``D`` is used in
+full.
 
 After the last lane of a (rank, group), with ``n`` the number of its full
 lanes and ``S`` the sum of their ``X``, the group's rate and the targets of
@@ -854,6 +864,10 @@ Field                  Value
 ``SETTLE_CHK.READS``   64
 ``SETTLE_CHK.VOTES``   8
 =====================  =====
+
+The table holds the values for three steps of peak data jitter. On a channel
+with ``J`` steps, ``DET_GAIN`` is ``16 J`` and the other fields keep these
+values.
 
 A read gives a lane about eight votes, all from one jitter draw. With these
 settings a collection holds about 32 draws, and a locked lane's

@@ -81,12 +81,6 @@ runs whose register writes differed by one.
   ``track_target_low_jitter``. The abort into a pending and into an open
   tracking window is ignored as specified, and after the restart the worst
   errors are 2.20 steps read and 1.78 write.
-* ``unit_trk`` fails: in the tracking unit testbench ``settle_ramp_1``
-  hands codes over 1.55 steps behind the centre on average (limit 1), with
-  one step of jitter and the detector slope of three. In one of its three
-  configurations ``settle_ramp_3`` (1.13 steps) and ``restart_write`` also
-  fail, since the settle write lead of a restart and the read loop were
-  built side by side and that configuration has not been brought to both.
 
 
 Features not built

@@ -163,6 +163,8 @@ module gly_trk_pi
   logic signed [Z_W-1:0] s2_sum;
   logic signed [RATE_W-1:0] s2_rate;
   logic signed [VOTE_W-1:0] s2_diff;
+  logic [VOTE_W-1:0] s2_total;
+  logic [VOTE_W-1:0] s2_magnitude;
   logic s2_full;
   logic signed [15:0] s2_age;
   logic [CODE_W-1:0] s2_code;
@@ -174,7 +176,11 @@ module gly_trk_pi
   logic signed [PROD_W-1:0] s3_advance;
   logic signed [PROD_W-1:0] s3_aged;
   logic signed [GAIN_W-1:0] s3_scaled;
+  logic [VOTE_W+2:0] s3_size;
+  logic [VOTE_W+2:0] s3_seven;
   logic s3_full;
+  logic s3_high;
+  logic s3_low;
   logic [CODE_W-1:0] s3_code;
 
   logic s4_valid;
@@ -183,6 +189,9 @@ module gly_trk_pi
   logic signed [SUM_W-1:0] s4_measured;
   logic signed [Z_W-1:0] s4_sum;
   logic s4_full;
+  logic s4_high;
+  logic s4_low;
+  logic signed [SUM_W-1:0] s4_innovation;
   logic [CODE_W-1:0] s4_code;
 
   logic s5_valid;
@@ -412,12 +421,18 @@ module gly_trk_pi
         end
       end
       s2_diff <= $signed(take_diff[s1_meta.lane]);
+      s2_total <= take_total[s1_meta.lane];
       // a lane that failed training takes no part
       s2_full <= (take_total[s1_meta.lane] >= full_votes) && !failed_q[s1_meta.lane];
       s2_age <= $signed(pass_time - take_half[s1_meta.lane]);
       s2_code <= codes_q[s1_meta.lane];
     end
   end
+
+  // saturated collections, seven eighths or more of the votes on one side
+  assign s2_magnitude = s2_diff[VOTE_W-1] ? -s2_diff : s2_diff;
+  assign s3_size = (VOTE_W + 3)'(s2_magnitude) << 3;
+  assign s3_seven = ((VOTE_W + 3)'(s2_total) << 3) - (VOTE_W + 3)'(s2_total);
 
   // rate advance, age of the votes and detector scale
   always_ff @(posedge clk) begin
@@ -429,6 +444,8 @@ module gly_trk_pi
       s3_aged <= PROD_W'(s2_rate) * PROD_W'(s2_age);
       s3_scaled <= GAIN_W'(s2_diff) * $signed({1'b0, det_gain});
       s3_full <= s2_full && !mode_init;
+      s3_high <= (s3_size >= s3_seven) && !s2_diff[VOTE_W-1];
+      s3_low <= (s3_size >= s3_seven) && s2_diff[VOTE_W-1];
       s3_code <= s2_code;
     end
   end
@@ -442,15 +459,28 @@ module gly_trk_pi
           SUM_W'((MEAS_W'(s3_scaled) <<< 12) >>> votes) + SUM_W'(s3_aged >>> RATE_FRAC_W);
       s4_sum <= s3_sum;
       s4_full <= s3_full;
+      s4_high <= s3_high;
+      s4_low <= s3_low;
       s4_code <= s3_code;
     end
+  end
+
+  // A saturated collection only bounds the centre from one side, so its
+  // innovation is dropped when it points back from that bound. Otherwise a
+  // code led past the detector's range reads as a centre ahead of the phase
+  // and winds the rate up.
+  always_comb begin
+    s4_innovation = s4_measured - s4_predicted;
+    if (!s4_full) s4_innovation = '0;
+    else if (s4_high && s4_innovation[SUM_W-1]) s4_innovation = '0;
+    else if (s4_low && !s4_innovation[SUM_W-1]) s4_innovation = '0;
   end
 
   always_ff @(posedge clk) begin
     if (s4_valid) begin
       s5_meta <= s4_meta;
       s5_predicted <= s4_predicted;
-      s5_innovation <= s4_full ? s4_measured - s4_predicted : '0;
+      s5_innovation <= s4_innovation;
       s5_sum <= s4_sum;
       s5_full <= s4_full;
       s5_code <= s4_code;

@@ -8,7 +8,6 @@ RAMP = 1.0 / 4000.0
 GRID = 8000
 TICK = 16
 BURSTS = 0.04
-JITTER = 3.0
 QUIET = 48000
 
 
@@ -67,7 +66,7 @@ def run(args, rng, phase, sign):
         for j in range(int(count.max())):
             live = (count > j) & (fill < votes)
             edges = rng.binomial(16, 0.5, lanes)
-            jitter = rng.uniform(-JITTER, JITTER, lanes)
+            jitter = rng.uniform(-args.jitter, args.jitter, lanes)
             up = np.where(c - code + jitter > 0, 1, -1)
             half = live & (fill < votes / 2) & (fill + edges >= votes / 2)
             middle[half] = t
@@ -81,6 +80,10 @@ def run(args, rng, phase, sign):
             full = fill >= votes
             measured = code + diff * gain / votes
             innovation = np.where(full, measured - predicted + rate[group_of] * (t - middle), 0.0)
+            if args.one_sided:
+                saturated = 8 * np.abs(diff) >= 7 * fill
+                innovation = np.where(saturated & (diff > 0), np.maximum(innovation, 0.0), innovation)
+                innovation = np.where(saturated & (diff < 0), np.minimum(innovation, 0.0), innovation)
             phase_est = predicted + kp * innovation
             n = np.bincount(group_of, weights=full, minlength=groups)
             total = np.bincount(group_of, weights=innovation, minlength=groups)
@@ -99,6 +102,53 @@ def run(args, rng, phase, sign):
     return worst, terms
 
 
+def settle(args, rng, restart, round_clocks, rounds, start_offset):
+    """Settle rounds under the ramp, each round applied in full before its reads."""
+    groups = args.groups
+    lanes = groups * args.group_bits
+    group_of = np.arange(lanes) // args.group_bits
+    lead = args.lead + args.interval // 2
+    gain = args.det_gain / 16.0
+    dir_min = args.dir_min / 16.0
+    draws = (1 << args.votes) // 8
+
+    if restart:
+        rate = np.full(groups, RAMP)
+        phase_est = rng.normal(0.0, args.handoff_noise, lanes)
+        value = phase_est + rate[group_of] * lead
+        code = np.ceil(value)
+    else:
+        rate = np.zeros(groups)
+        code = np.floor(start_offset + rng.uniform(0.0, 1.0, lanes))
+        phase_est = code.copy()
+    t = 0.0
+    for k in range(rounds):
+        # one collection per lane from the reads of the round
+        t += round_clocks
+        middle = t - round_clocks / 2
+        jitter = rng.uniform(-args.jitter, args.jitter, (draws, lanes))
+        share = np.where(RAMP * middle - code + jitter > 0, 1.0, -1.0).mean(axis=0)
+        predicted = phase_est + rate[group_of] * round_clocks
+        innovation = code + share * gain - predicted + rate[group_of] * (t - middle)
+        if args.one_sided:
+            saturated = np.abs(share) >= 7.0 / 8.0
+            innovation = np.where(saturated & (share > 0), np.maximum(innovation, 0.0), innovation)
+            innovation = np.where(saturated & (share < 0), np.minimum(innovation, 0.0), innovation)
+        phase_est = predicted + innovation * 2.0 ** -args.kp_shift
+        if restart or k >= rounds // 4:
+            total = np.bincount(group_of, weights=innovation, minlength=groups)
+            rate = rate + total / args.group_bits * 2.0 ** -(args.kr_shift + 8)
+        ahead = rate[group_of] * lead
+        value = phase_est + ahead
+        code = np.where(ahead >= dir_min, np.ceil(value),
+                        np.where(ahead <= -dir_min, np.floor(value), np.floor(value + 0.5)))
+        if round_clocks < GRID:
+            continue
+        t += GRID - round_clocks
+    offset = code - RAMP * (t + lead)
+    return offset, rate / RAMP
+
+
 def main():
     parser = argparse.ArgumentParser(description="read tracking loop under the tracking ramp")
     parser.add_argument("--interval", type=int, default=1024)
@@ -107,6 +157,9 @@ def main():
     parser.add_argument("--kr-shift", type=int, default=7)
     parser.add_argument("--det-gain", type=int, default=48)
     parser.add_argument("--dir-min", type=int, default=4)
+    parser.add_argument("--jitter", type=float, default=3.0)
+    parser.add_argument("--two-sided", dest="one_sided", action="store_false",
+                        help="saturated collections keep innovations of either sign")
     parser.add_argument("--lead", type=int, default=8000)
     parser.add_argument("--groups", type=int, default=20)
     parser.add_argument("--group-bits", type=int, default=4)
@@ -115,8 +168,19 @@ def main():
     parser.add_argument("--offsets", type=float, nargs="+", default=[0.0, 0.5, 0.75])
     parser.add_argument("--handoff-noise", type=float, default=0.3)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--settle", action="store_true",
+                        help="settle and restart under the ramp instead of tracking")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    if args.settle:
+        cases = [("settle", False, 600, 40, 4.0), ("settle", False, 600, 16, 0.0),
+                 ("restart", True, 600, 16, 0.0), ("restart", True, GRID, 16, 0.0)]
+        for name, restart, round_clocks, rounds, start_offset in cases:
+            offset, rate = settle(args, rng, restart, round_clocks, rounds, start_offset)
+            print(f"{name} {rounds} rounds of {round_clocks} clocks from {start_offset:.0f} steps: "
+                  f"codes {offset.mean():+.2f} ({offset.min():+.2f} to {offset.max():+.2f}) "
+                  f"from the centre at the lead, rate {rate.mean():.2f} of the ramp")
+        return
     worst_all = 0.0
     budget = []
     over = 0

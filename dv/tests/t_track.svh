@@ -562,11 +562,18 @@
 
   task automatic track_params(int kp_shift = 6, int ki_shift = TRACK_KI_SHIFT,
                               int interval = TRACK_INTERVAL, int rounds = 16);
+    bit [31:0] loop;
     ver_write(REG_TRK_CFG, {16'(interval), 8'h0, 4'(ki_shift), 4'(kp_shift)});
     ver_write(REG_TRK_PRED, {16'(TRACK_OSC_BOUND), 16'(TRACK_LEAD)});
     ver_write(REG_TRK_OSC, {16'(TRACK_OSC_WAIT), 16'(TRACK_OSC_PERIOD)});
     ver_write(REG_TRK_GAIN, 32'(16'(TRACK_GAIN)));
     ver_write(REG_SETTLE_CFG, 32'(8'(rounds)));
+
+    // detector slope of 16 per step of the channel's peak data jitter, the
+    // other loop fields at their reset values
+    ver_read(REG_TRK_LOOP, loop);
+    loop[23:16] = 8'(16 * ((chan.jitter > 0) ? chan.jitter : 1));
+    ver_write(REG_TRK_LOOP, loop);
   endtask
 
   // leveling and gate preset

@@ -132,6 +132,9 @@ module gly_trk_tb
   int tally_total[RANKS][LANES];
   int tally_half[RANKS][LANES];
   int code_seen[RANKS][LANES];
+  // A code that a test task changes between clocks reaches the unit with the
+  // next clock's drive, so vote restarts follow the driven codes.
+  int code_driven[RANKS][LANES];
   int pend_step[LANES];
   int pend_votes[LANES];
   int pend_rank[GROUPS];
@@ -409,8 +412,8 @@ module gly_trk_tb
       if (age >= 32768) age -= 65536;
       predicted = ref_phase[rank][l] + floor_shift(ref_rate[rank][group] * longint'(pass_dt), 8);
       innovation = full ? pi_innovation(predicted, ref_rate[rank][group], snap_diff[b],
-                                        active_rd[rank][l], age, int'(cfg.trk_det_gain),
-                                        collection_votes()) : 0;
+                                        snap_total[b], active_rd[rank][l], age,
+                                        int'(cfg.trk_det_gain), collection_votes()) : 0;
       new_phase[b] = limit(predicted + floor_shift(innovation, int'(cfg.trk_kp_shift)),
                            (64'sd1 << (CODE_W + 17)) - 1);
       if (settle_pass) ref_sum[rank][l] = sum_clear ? innovation : ref_sum[rank][l] + innovation;
@@ -713,6 +716,7 @@ module gly_trk_tb
           tally_total[r][l] = 0;
           tally_half[r][l]  = 0;
           code_seen[r][l]   = 0;
+          code_driven[r][l] = 0;
         end
       end
       for (int l = 0; l < LANES; l++) begin
@@ -805,10 +809,10 @@ module gly_trk_tb
           bit cleared;
           g = l / GROUP_BITS;
           own = pend_rank[g] == r;
-          cleared = dut.u_vote.clear || (active_rd[r][l] != code_seen[r][l]) ||
+          cleared = dut.u_vote.clear || (code_driven[r][l] != code_seen[r][l]) ||
               (dut.u_pi.take && (int'(dut.u_pi.take_rank) == r) && (int'(dut.u_pi.take_group) == g) &&
                (tally_total[r][l] >= (1 << collection_votes())));
-          code_seen[r][l] = active_rd[r][l];
+          code_seen[r][l] = code_driven[r][l];
           if (cleared) begin
             tally_diff[r][l]  = own ? pend_step[l] : 0;
             tally_total[r][l] = own ? pend_votes[l] : 0;
@@ -917,6 +921,7 @@ module gly_trk_tb
           if ((shadow_rd[r][l] != active_rd[r][l]) || (shadow_wr[r][l] != active_wr[r][l]))
             dirty = 1'b1;
           code.rd[r][l] <= CODE_W'(active_rd[r][l]);
+          code_driven[r][l] = active_rd[r][l];
           code.wr[r][l] <= CODE_W'(active_wr[r][l]);
         end
       end
@@ -1432,11 +1437,15 @@ module gly_trk_tb
     longint handoff_cycle;
     start_test($sformatf("settle_ramp_%0d", jitter_steps));
     jitter = jitter_steps;
+    cfg.trk_det_gain = 8'(16 * jitter_steps);
     traffic_pct = 4 * RANKS;
     cfg.n_reads = 6'd4;
     cfg.trk_lead = 16'd8000;
     cfg.trk_interval = 16'd1024;
-    cfg.settle_rounds = 8'd40;
+    // A one-step channel reads a code led past the detector's range as
+    // saturated, so settle learns the rate from fewer lanes and is given
+    // twice the rounds.
+    cfg.settle_rounds = 8'((jitter_steps < 3) ? 80 : 40);
     place_read_codes(4);
     drift_start = cycle;
     rd_rate = 1.0 / 4000.0;

@@ -71,11 +71,17 @@ package gly_trk_tb_pkg;
   endfunction
 
   // read loop, written from the specification: innovation of one lane
-  function automatic longint pi_innovation(longint predicted, longint rate, int diff, int active,
-                                           int age, int gain, int votes);
+  function automatic longint pi_innovation(longint predicted, longint rate, int diff, int total,
+                                           int active, int age, int gain, int votes);
     longint measured;
+    longint innovation;
+    bit saturated;
     measured = longint'(active) * ONE + floor_shift(longint'(diff) * longint'(gain) * 4096, votes);
-    return measured - predicted + floor_shift(rate * longint'(age), 8);
+    innovation = measured - predicted + floor_shift(rate * longint'(age), 8);
+    saturated = 8 * ((diff < 0) ? -diff : diff) >= 7 * total;
+    if (saturated && (diff > 0) && (innovation < 0)) return 0;
+    if (saturated && (diff < 0) && (innovation > 0)) return 0;
+    return innovation;
   endfunction
 
   // reciprocal of the full-lane count, eight fraction bits
