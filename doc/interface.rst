@@ -698,6 +698,9 @@ at ``DET_GAIN / 16`` steps, and its phase takes the share ``2^-KP_SHIFT`` of
 the innovation in each round, so ``ROUNDS`` must cover the rounds that bring
 the largest expected offset under one step, the ``floor(ROUNDS / 4)`` rounds
 without rate learning among them, plus the ``2^CHECK`` rounds of the check.
+Where the lead of a drift under way carries the codes past the detector's
+range (one step of jitter under the tracking ramp), only codes that come back
+inside it teach the rate, and the acquisition takes about twice the rounds.
 
 A restart of tracking (``CTRL.TRK_EN`` set again after tracking stopped, see
 "Stopping and restart") goes through settle in the same way. Its initialisation

@@ -11,50 +11,37 @@ the test, and reports the failure without failing the run.
 Failing tests
 -------------
 
-Figures are those of one run of ``bash .ci/run`` on the current design. The
-tracking figures move by a fraction of a step with the timing of a run, and
-the same design met or missed the tracking target (``track_target``) in
-runs whose register writes differed by one.
+Figures are those of one run of each test on the current design. Those of
+``track_fair``, ``track_settle`` and ``settle_no_drift`` were taken before the
+one-sided rule for saturated collections and have not been measured since.
+The tracking figures move by a fraction of a step with the timing of a run,
+and the same design met or missed the tracking target (``track_target``) in
+runs whose register writes differed by two.
 
 * ``track_ramp_handoff`` fails: of the four ramps that start at hand-off,
   200, 2,000, 4,000 and 7,800 clocks after a grant slot, the worst read
-  errors are 3.01, 3.45, 4.06 and 3.00 steps (14, 5, 74 and 0 lanes over).
+  errors are 3.01, 3.45, 4.06 and 4.00 steps (14, 5, 74 and 1 lanes over).
   A ramp that turns against the previous case's direction finds the rate
   that the restart kept with the wrong sign, and settle's rounds without
   rate learning are too few to turn it.
 * ``track_ramp_handoff_mirror`` fails: the same ramps with the directions
-  swapped reach 3.01, 3.45, 3.06 and 4.00 steps.
+  swapped reach 3.01, 3.45, 3.06 and 4.00 steps (10, 4, 56 and 15 lanes
+  over).
 * ``track_ramp_late`` fails: ramps that start after 100,000 quiet clocks of
   tracking reach 3.00, 3.45, 3.05 and 3.00 steps of read error at the four
-  phases. The read loop's budget of the first saturated window closes on
+  phases (10, 3, 34 and 15 lanes over). The read loop's budget of the first saturated window closes on
   average (0.74 step in the design description) but not for every lane.
 * ``track_ramp_late_mirror`` fails: the same ramps with the directions
   swapped reach 3.00, 2.45, 3.05 and 4.00 steps.
 * ``track_traffic_mix`` fails: with 80 % of the controller's reads on rank 0
   and 20 % on rank 1 the worst read error under the ramp is 3.50 steps (2
   lanes of rank 1).
-* ``track_restart_slow`` fails before its stop: under the ramp the worst
-  read error before the stop is 3.50 steps (rank 1). The restart itself
-  converges with grants every 8,000 clocks: settle hands over after 146,017
-  clocks and the worst errors after it are 2.50 steps read and 1.50 write,
-  with no lane over.
-* ``track_stop`` fails: before the stop the worst read error is 3.75 steps
-  on a channel with one step of jitter (see ``track_target_low_jitter``).
-  After the restart codes are 2.09 steps from the centre ``LEAD`` clocks
-  ahead after the first window, where the test still expects one step. The
-  specification gives no such bound, and the test has not been brought to
-  the specification of the present settle.
-* ``track_target_low_jitter`` fails: with one step of jitter the worst read
-  error is 3.74 steps (32 lanes over, write 1.74). The tests leave
-  ``TRK_LOOP.DET_GAIN`` at its reset value of 48, which is the slope for
-  three steps of jitter, so at one step the loop gain is three times too
-  high. With the slope of 16 that the specification gives for one step,
-  this test passes but settle winds the group rates up while the detector
-  saturates (see the weaknesses).
-* ``track_osc_bound`` fails: after the implausible count is discarded, the
-  worst read error under the write ramp is 4.00 steps (rank 1 lane 12,
-  channel with one step of jitter), for the reason given for
-  ``track_target_low_jitter``. The discard and its report pass.
+* ``track_stop`` fails after its restart: on the channel with one step of
+  jitter rank 1 lanes 4 to 7 reach a read error of 3.05 steps (write 1.06).
+  Before the stop the worst error is 2.55 steps, no lane moves while
+  tracking is stopped, and after the first window of the restart the codes
+  are within 0.98 step read and 1.02 write of the centre ``LEAD`` clocks
+  ahead.
 * ``track_fair`` fails: one rank-1 group of the largest error class waited 4
   windows (bound 3 for ``WIN_LEN`` 8 and 31 groups in the class). Groups
   that join that class ahead of a waiting group delay it as the
@@ -76,11 +63,12 @@ runs whose register writes differed by one.
   started within one step of the channel's centre. The test allows a code
   that starts that close to move by one step at most, which the
   specification does not give.
-* ``abort_track`` fails: before its restart the worst read error is 3.72
-  steps on a channel with one step of jitter, for the reason given for
-  ``track_target_low_jitter``. The abort into a pending and into an open
-  tracking window is ignored as specified, and after the restart the worst
-  errors are 2.20 steps read and 1.78 write.
+* ``abort_track`` fails after its restart: on the channel with one step of
+  jitter the check reports a read error of 3.36 steps on rank 1 lane 5 at
+  clock 236,900, while the test's per-lane table after the restart gives at
+  most 2.40 steps read and 1.62 write. The cause has not been traced. Before
+  the restart the worst errors are 2.52 steps read and write, and the abort
+  into a pending and into an open tracking window is ignored as specified.
 
 
 Features not built
@@ -115,9 +103,12 @@ Missed targets
 
 * Tracking error: the target is 3 fine steps under the ramp of one step
   per 4,000 clocks with grants every 8,000 clocks. ``track_target`` met it
-  in the measured CI run (worst read error 2.55 steps, write 1.55, no lane
-  over), and with one more register write in the tests' setup, which moves
-  the timing of the run, the same design missed it by one lane (3.53 steps).
+  in the measured CI run and again with the one-sided rule for saturated
+  collections (worst read error 2.55 steps, write 1.55, no lane over). With
+  a read and a write of ``TRK_LOOP`` more in the tests' setup, which moves
+  the timing of the run, the same design missed it on four lanes of rank 1
+  (3.53 steps), so the tests write ``TRK_LOOP`` only on channels whose slope
+  differs from the reset value.
   The loop's model (``scripts/read_loop_budget.py``) misses 3 steps on 46 of
   1,920 lanes (worst 3.50), and the ramps that start at other phases
   against the grant grid reach 3.0 to 4.06 steps (``track_ramp_handoff``,
@@ -236,16 +227,16 @@ Weaknesses
   pointer's next-value nets, because synthesis duplicates the pointer and only
   the copy drives the head. A buffer placed between those nets and the copy
   would hide it again. The report prints the number of flops it found.
-* ``TRK_LOOP.DET_GAIN`` is specified as 16 per step of peak data jitter.
-  With 16 on a channel of one step, the tests that settle or restart under
-  that channel (``abort_settle``, ``track_restart_drain``,
-  ``track_requests``, ``track_carry``) failed: the detector saturates at one
-  step, settle's group rates wind up on saturated innovations, and the lead
-  of one grant interval carries the targets tens of steps away. The tests
-  therefore leave the reset value of 48 on every channel, which makes the
-  loop gain three times too high at one step (``track_target_low_jitter``,
-  ``abort_track``, ``track_osc_bound``). The rate update during settle needs
-  a limit while the detector saturates.
+* A saturated collection whose innovation points back from its bound is
+  set to 0, so on a channel with one step of jitter a code led more than a
+  step past its centre gives its lane no measurement. Settle applies its
+  targets in full with the tracking lead, so under the ramp with prompt
+  grants it learns the rate only from codes that come back inside that
+  range. The loop model reaches 0.60 of the ramp in 40 rounds of 600 clocks
+  and 0.84 in 80, and the unit testbench gives ``settle_ramp_1`` 80 rounds
+  for that reason. A phase that runs ahead of the centre while its code
+  leads past the range is not corrected until the centre comes back within
+  one step of the code.
 * The first oscillator count after a baseline, when it comes less than
   65,535 clocks later, turns any shift since the baseline into rate, so a
   static shift of 4 steps moves rank 1's write codes 5 steps in

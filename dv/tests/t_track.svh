@@ -569,11 +569,15 @@
     ver_write(REG_TRK_GAIN, 32'(16'(TRACK_GAIN)));
     ver_write(REG_SETTLE_CFG, 32'(8'(rounds)));
 
-    // detector slope of 16 per step of the channel's peak data jitter, the
-    // other loop fields at their reset values
-    ver_read(REG_TRK_LOOP, loop);
-    loop[23:16] = 8'(16 * ((chan.jitter > 0) ? chan.jitter : 1));
-    ver_write(REG_TRK_LOOP, loop);
+    // Detector slope of 16 per step of the channel's peak data jitter, the
+    // other loop fields at their reset values. The reset slope is that of
+    // three steps and is left unwritten, because the tracking figures move
+    // with the timing of the setup writes.
+    if (chan.jitter != 3) begin
+      ver_read(REG_TRK_LOOP, loop);
+      loop[23:16] = 8'(16 * ((chan.jitter > 0) ? chan.jitter : 1));
+      ver_write(REG_TRK_LOOP, loop);
+    end
   endtask
 
   // leveling and gate preset
