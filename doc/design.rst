@@ -267,8 +267,8 @@ The detector's range is ``DET_GAIN / 16`` steps, the channel's peak jitter
 centre under the tracking ramp, which is beyond that range when ``J`` is 1. A
 settle round applies its target in full, so every code of such a channel
 reads saturated on the late side. Its measurement ``A - J`` still lies above
-the phase, and before the one-sided rule the innovation of every round
-pushed the phase and the rate further ahead. The rule drops that innovation
+the phase, so an innovation taken at face value would push the phase and the
+rate further ahead in every round. The one-sided rule drops that innovation
 and keeps the one that points past the bound, which is what a lane far from
 its centre needs in order to be pulled in.
 
@@ -283,19 +283,20 @@ rate against the ramp.
 Case                               Jitter      One-sided rule   Both signs
 =================================  ==========  ===============  ==============
 settle, 40 rounds from 4 steps     1 step      -1.13, 0.60      +49.8, 8.1
+settle, 80 rounds from 4 steps     1 step      -0.49, 0.84      +46,418, 6,805
 settle, 40 rounds from 4 steps     3 steps     -0.18, 0.70      -0.18, 0.70
-restart, prompt grants             1 step      +0.47, 1.00      +178, 27
-restart, grants every 8,000        1 step      +0.62, 1.00      +60.5, 4.6
+restart, prompt grants             1 step      +0.52, 1.00      +175, 26.9
+restart, grants every 8,000        1 step      +0.57, 1.00      +60.2, 4.6
 restart, prompt grants             3 steps     +0.47, 0.99      +0.47, 1.00
-restart, grants every 8,000        3 steps     +0.48, 1.00      +0.48, 1.00
+restart, grants every 8,000        3 steps     +0.58, 1.00      +0.58, 1.00
 =================================  ==========  ===============  ==============
 
 With one step of jitter a fresh settle under the ramp learns the rate only
-while a code is inside the detector's range, so 40 rounds of 600 clocks take
-it to 0.60 of the ramp (0.84 in 80 rounds, 0.99 in 160). The rule does not
-change the tracking figures above at three steps. At one step with
-``DET_GAIN`` 16 the tracking model misses 3 steps on no lane (worst 3.00),
-against 4 lanes (worst 3.49) with innovations of both signs.
+while a code is inside the detector's range, so it needs about twice the
+rounds that three steps need. The rule leaves the tracking figures above at
+three steps unchanged. At one step with ``DET_GAIN`` 16 the tracking model
+misses 3 steps on no lane (worst 3.00), against 4 lanes (worst 3.49) with
+innovations of both signs.
 
 Write loop budget
 -----------------

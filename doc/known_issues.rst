@@ -32,10 +32,17 @@ runs whose register writes differed by two.
   phases (10, 3, 34 and 15 lanes over). The read loop's budget of the first saturated window closes on
   average (0.74 step in the design description) but not for every lane.
 * ``track_ramp_late_mirror`` fails: the same ramps with the directions
-  swapped reach 3.00, 2.45, 3.05 and 4.00 steps.
+  swapped reach 3.00, 2.45, 3.05 and 4.00 steps (14, 0, 26 and 27 lanes
+  over).
 * ``track_traffic_mix`` fails: with 80 % of the controller's reads on rank 0
   and 20 % on rank 1 the worst read error under the ramp is 3.50 steps (2
   lanes of rank 1).
+* ``track_restart_slow`` fails before its stop: under the ramp the worst
+  read error before the stop is 3.50 steps (rank 1). The restart itself
+  converges with grants every 8,000 clocks: settle hands over after 146,017
+  clocks and the worst errors after it are 2.50 steps read and 1.50 write,
+  with no lane over. In a run whose setup had a read and a write of
+  ``TRK_LOOP`` more, the test passed.
 * ``track_stop`` fails after its restart: on the channel with one step of
   jitter rank 1 lanes 4 to 7 reach a read error of 3.05 steps (write 1.06).
   Before the stop the worst error is 2.55 steps, no lane moves while

@@ -173,7 +173,8 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     if args.settle:
-        cases = [("settle", False, 600, 40, 4.0), ("settle", False, 600, 16, 0.0),
+        cases = [("settle", False, 600, 40, 4.0), ("settle", False, 600, 80, 4.0),
+                 ("settle", False, 600, 16, 0.0),
                  ("restart", True, 600, 16, 0.0), ("restart", True, GRID, 16, 0.0)]
         for name, restart, round_clocks, rounds, start_offset in cases:
             offset, rate = settle(args, rng, restart, round_clocks, rounds, start_offset)
