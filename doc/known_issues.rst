@@ -11,10 +11,8 @@ the test, and reports the failure without failing the run.
 Failing tests
 -------------
 
-Figures are those of one run of each test on the current design. Those of
-``track_fair``, ``track_settle`` and ``settle_no_drift`` were taken before the
-one-sided rule for saturated collections and have not been measured since.
-The tracking figures move by a fraction of a step with the timing of a run,
+Figures are those of one run of each test on the current design. The
+tracking figures move by a fraction of a step with the timing of a run,
 and the same design met or missed the tracking target (``track_target``) in
 runs whose register writes differed by two.
 
@@ -49,11 +47,12 @@ runs whose register writes differed by two.
   tracking is stopped, and after the first window of the restart the codes
   are within 0.98 step read and 1.02 write of the centre ``LEAD`` clocks
   ahead.
-* ``track_fair`` fails: one rank-1 group of the largest error class waited 4
-  windows (bound 3 for ``WIN_LEN`` 8 and 31 groups in the class). Groups
-  that join that class ahead of a waiting group delay it as the
-  specification allows, so the test's bound holds only while the class keeps
-  its members.
+* ``track_fair`` fails: group 5 of rank 1 was passed over in 2 windows while
+  the largest error class held 16 groups (``WIN_LEN`` 8), and the test
+  reports 299 groups of that class at the openings of 41 windows, no more
+  than the windows can take. Groups that join that class ahead of a waiting
+  group delay it as the specification allows, so the test's bound holds
+  only while the class keeps its members.
 * ``track_settle`` fails: at hand-off one read code is 2.65 steps from the
   channel (limit 2), and after the first tracking window read codes are
   1.11 steps behind the centre ``LEAD`` clocks ahead where the test allows
