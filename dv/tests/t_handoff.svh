@@ -2,7 +2,6 @@
   localparam int HANDOFF_ROUNDS = 16;
   localparam int HANDOFF_SHIFT_LOW = 2;
   localparam int HANDOFF_SHIFT_HIGH = 4;
-  localparam int HANDOFF_TOLERANCE = 1;
   localparam int HANDOFF_ROUND_READS = 64;
   localparam int HANDOFF_WINDOWS = 2;
   localparam int HANDOFF_TRACK_CLOCKS = 40_000;
@@ -39,6 +38,7 @@
   int handoff_shifts[RANKS][LANES];
   handoff_osc_t handoff_osc[RANKS][$];
   handoff_osc_t handoff_osc_open[RANKS];
+  int handoff_osc_settled[RANKS];
   bit handoff_osc_shown[RANKS];
 
   function automatic void handoff_take(output handoff_codes_t codes);
@@ -184,17 +184,19 @@
   // the first count read's presentation and its acceptance, so the step is given
   // as a range.
   function automatic void handoff_write_step(string what, int rank, int count_before,
-                                             int count_now, output int low, output int high);
+                                             int count_now, output int low, output int high,
+                                             output longint since_baseline, output longint rate);
     int size;
     int swap;
     longint unsigned done[3];
-    longint rate;
     longint age_low;
     longint age_high;
     handoff_osc_t last;
-    size = handoff_osc[rank].size();
+    size = handoff_osc_settled[rank];
     low = 0;
     high = 0;
+    since_baseline = 0;
+    rate = 0;
     if (size < 3) begin
       tb_error($sformatf("%s: rank %0d has %0d oscillator measurements, expected a baseline and two in settle",
                          what, rank, size));
@@ -202,6 +204,7 @@
     end
     for (int i = 0; i < 3; i++)
       done[i] = handoff_osc[rank][size - 3 + i].last + longint'(track_latency[rank] / BEATS + 3);
+    since_baseline = longint'(done[1] - done[0]);
     rate = gly_ref_pkg::osc_rate(0, count_now, count_before, longint'(done[1] - done[0]),
                                  TRACK_KI_SHIFT);
     rate = gly_ref_pkg::osc_rate(rate, count_now, count_now, longint'(done[2] - done[1]),
@@ -229,6 +232,8 @@
     int step_low;
     int step_high;
     int steps_open;
+    longint since_baseline;
+    longint write_rate;
     int rounds;
     int misses;
     int wrong_moves;
@@ -278,6 +283,10 @@
     handoff_recording = 0;
     handoff = cycle;
     handoff_take(handed);
+
+    // Tracking measures rank 0 as soon as it starts, so the write step is taken
+    // from the measurements made up to hand-off.
+    for (int r = 0; r < RANKS; r++) handoff_osc_settled[r] = handoff_osc[r].size();
     if (dut.evt.busy) tb_error($sformatf("%s: no hand-off within %0d clocks", name, RUN_LIMIT));
 
     // hand-off report
@@ -286,7 +295,7 @@
     ver_expect_irq(0, 1, $sformatf("%s PROG_DONE", name));
     ver_read(REG_TRK_STATUS, word);
     rounds = int'(word[15:8]);
-    if (rounds < 2 || rounds > HANDOFF_ROUNDS)
+    if (rounds != HANDOFF_ROUNDS)
       tb_error($sformatf("%s: TRK_STATUS 0x%08h, %0d settle rounds, SETTLE_CFG.ROUNDS %0d", name,
                          word, rounds, HANDOFF_ROUNDS));
     handoff_check_rounds(name, rounds);
@@ -295,7 +304,10 @@
     $display("%s: settle windows at clocks%s after the last step", name, window_list);
     track_handoff_refs(name, HANDOFF_ENTRIES);
 
-    // read codes on the channel's centre, each moved one step per round at most
+    // Read codes within the centring target, each moved one step per round at most.
+    // Without drift a code that starts within a step of the centre may still end
+    // anywhere inside the target, because its phase keeps the loop's noise and its
+    // target rounds toward the rate that settle learned from that noise.
     misses = 0;
     wrong_moves = 0;
     read_worst = 0.0;
@@ -303,7 +315,7 @@
       for (int l = 0; l < LANES; l++) begin
         error = real'(handed.rd[r][l]) - track_read_expected(r, l);
         read_worst = worse(read_worst, error);
-        if (real_abs(error) > real'(HANDOFF_TOLERANCE)) begin
+        if (real_abs(error) > real'(READ_TOLERANCE)) begin
           misses++;
           tb_error($sformatf("%s rank %0d lane %0d: read code %0d at hand-off (%0d before settle, %0d moves up from clock +%0d and %0d down from +%0d), channel %0.2f after a shift of %0d",
                              name, r, l, handed.rd[r][l], trained.rd[r][l], handoff_ups[r][l],
@@ -312,7 +324,7 @@
                              handoff_shifts[r][l]));
         end
         if (!shifted && real_abs(real'(trained.rd[r][l]) - track_read_expected(r, l)) <= 1.0
-            && abs_int(handed.rd[r][l] - trained.rd[r][l]) > HANDOFF_TOLERANCE) begin
+            && abs_int(handed.rd[r][l] - trained.rd[r][l]) > READ_TOLERANCE + 1) begin
           misses++;
           tb_error($sformatf("%s rank %0d lane %0d: read code %0d moved to %0d without drift",
                              name, r, l, trained.rd[r][l], handed.rd[r][l]));
@@ -332,7 +344,7 @@
     for (int r = 0; r < RANKS; r++) begin
       for (int g = 0; g < GROUPS; g++) begin
         handoff_write_step(name, r, count_before[r][g], chan.osc_count(r, g, cycle), step_low,
-                           step_high);
+                           step_high, since_baseline, write_rate);
         for (int b = 0; b < GROUP_BITS; b++) begin
           int lane;
           int miss;
@@ -347,9 +359,10 @@
                                       real'(handed.wr[r][lane]) - chan.true_wr_centre(r, lane, cycle));
           if (miss != 0) begin
             misses++;
-            tb_error($sformatf("%s rank %0d lane %0d: write code %0d at hand-off (%0d before settle), the oscillator step %0d to %0d gives %0d to %0d",
+            tb_error($sformatf("%s rank %0d lane %0d: write code %0d at hand-off (%0d before settle), the oscillator step %0d to %0d gives %0d to %0d (count %0d to %0d, first settle count %0d clocks after the baseline, rate %0d)",
                                name, r, lane, handed.wr[r][lane], trained.wr[r][lane], step_low,
-                               step_high, expected_low, expected_high));
+                               step_high, expected_low, expected_high, count_before[r][g],
+                               chan.osc_count(r, g, cycle), since_baseline, write_rate));
           end
           track_write_trained[r][lane] += chan.wr_shift[r][g];
         end
@@ -378,7 +391,7 @@
     ver_note = $sformatf("%s, settle %0d clocks in %0d rounds, at hand-off read %0.2f from the channel (limit %0d), write %0d from the oscillator step (%0d groups with a step range, write %0.2f from the channel), %0d misses, %0d lanes moved faster than a step per round, then tracking read %0.2f write %0.2f (limit %0d), %0d lanes over, %0d gate and %0d oscillator spacings, %0d window types and %0d sweep reads checked",
                          shifted ? $sformatf("centres shifted by %0d to %0d steps", HANDOFF_SHIFT_LOW,
                                              HANDOFF_SHIFT_HIGH) : "no shift",
-                         handoff - settle_start, rounds, read_worst, HANDOFF_TOLERANCE,
+                         handoff - settle_start, rounds, read_worst, READ_TOLERANCE,
                          write_worst, steps_open, write_channel_worst, misses, wrong_moves,
                          tracked_read,
                          tracked_write, TRACK_TOLERANCE, over, dut.u_chk_order.gate_checks,

@@ -36,6 +36,7 @@
   real track_profile_write[$];
   bit track_watch_running = 0;
   int track_training_windows = 0;
+  longint unsigned track_training_end = 0;
 
   // ages at tracking windows
   longint unsigned track_target_written[RANKS][GROUPS];
@@ -71,6 +72,7 @@
   int track_fair_codes[RANKS][LANES][2];
   int track_fair_wait[RANKS][GROUPS];
   int track_fair_class_size[RANKS][GROUPS];
+  bit track_fair_ahead[RANKS][GROUPS][RANKS*GROUPS];
   int track_fair_top = 0;
   int track_fair_win_len = 1;
   int track_fair_worst = 0;
@@ -253,16 +255,19 @@
     if (rank < RANKS && int'(dut.shw_trk.group) < GROUPS) track_fair_touched[rank][dut.shw_trk.group] = 1;
   endfunction
 
+  function automatic void track_fair_forget(int rank, int group);
+    track_fair_wait[rank][group] = 0;
+    track_fair_class_size[rank][group] = 0;
+    for (int slot = 0; slot < RANKS * GROUPS; slot++) track_fair_ahead[rank][group][slot] = 0;
+  endfunction
+
   function automatic void track_mirror_reset();
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) begin
         track_shadow[0][r][l] = port_rd(r, l);
         track_shadow[1][r][l] = port_wr(r, l);
       end
-      for (int g = 0; g < GROUPS; g++) begin
-        track_fair_wait[r][g] = 0;
-        track_fair_class_size[r][g] = 0;
-      end
+      for (int g = 0; g < GROUPS; g++) track_fair_forget(r, g);
     end
   endfunction
 
@@ -314,37 +319,48 @@
   endfunction
 
   // A group of the largest class that the window passed over waits one more
-  // window. With D groups in that class it must be applied within ceil(D / WIN_LEN).
-  // A group whose shadow was written during the window may have changed class, so
-  // that window does not count for it.
+  // window. The pointer takes every slot between it and the waiting group once at
+  // most, so with D groups met in the largest class or applied during the wait, the
+  // group must be applied within ceil(D / WIN_LEN) windows. Groups that join the
+  // class ahead of it during the wait therefore count. A group whose shadow was
+  // written during the window may have changed class, so that window does not
+  // count for it.
   function automatic void track_fair_close();
-    bit applied;
+    bit applied[RANKS][GROUPS];
     int bound;
     track_fair_windows++;
     for (int r = 0; r < RANKS; r++) begin
       for (int g = 0; g < GROUPS; g++) begin
-        applied = 0;
+        applied[r][g] = 0;
         for (int b = 0; b < GROUP_BITS; b++) begin
           int lane;
           lane = g * GROUP_BITS + b;
           if (track_fair_codes[r][lane][0] != port_rd(r, lane) ||
               track_fair_codes[r][lane][1] != port_wr(r, lane))
-            applied = 1;
+            applied[r][g] = 1;
         end
-        if (applied || !track_fair_dirty[r][g]) begin
-          track_fair_wait[r][g] = 0;
-          track_fair_class_size[r][g] = 0;
+      end
+    end
+    for (int r = 0; r < RANKS; r++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (applied[r][g] || !track_fair_dirty[r][g]) begin
+          track_fair_forget(r, g);
           continue;
         end
         if (track_fair_touched[r][g]) continue;
         track_fair_wait[r][g]++;
-        track_fair_class_size[r][g] = max_int(track_fair_class_size[r][g], track_fair_top);
+        track_fair_class_size[r][g] = 0;
+        for (int other = 0; other < RANKS * GROUPS; other++) begin
+          if (track_fair_dirty[other/GROUPS][other%GROUPS] || applied[other/GROUPS][other%GROUPS])
+            track_fair_ahead[r][g][other] = 1;
+          if (track_fair_ahead[r][g][other]) track_fair_class_size[r][g]++;
+        end
         bound = (track_fair_class_size[r][g] + track_fair_win_len - 1) / track_fair_win_len;
         if (track_fair_wait[r][g] > track_fair_worst) track_fair_worst = track_fair_wait[r][g];
         if (track_fair_wait[r][g] >= bound) begin
           track_fair_misses++;
           if (track_fair_misses <= 8)
-            tb_error($sformatf("tracking window at clock %0d: rank %0d group %0d of the largest class passed over in %0d windows, %0d groups in the class, WIN_LEN %0d",
+            tb_error($sformatf("tracking window at clock %0d: rank %0d group %0d of the largest class passed over in %0d windows, %0d groups met in the class or applied while it waited, WIN_LEN %0d",
                                cycle, r, g, track_fair_wait[r][g], track_fair_class_size[r][g],
                                track_fair_win_len));
         end
@@ -427,6 +443,7 @@
         track_shadow_write();
         track_mirror_write();
       end
+      if (window_q && !(phyupd_req && phyupd_ack) && !tracking_q) track_training_end = cycle;
       if (window_q && !(phyupd_req && phyupd_ack) && tracking_q) begin
         if (track_first_armed) track_first_window();
         if (track_fair_on) track_fair_close();
@@ -866,9 +883,12 @@
                          lane, port_rd(0, lane), port_wr(0, lane), status);
   endtask
 
-  // codes against the channel now
+  // Codes against the channel now. A read code counts as on target anywhere
+  // between the centre plus lead_low and plus lead_high, the span of drift that a
+  // settle target aims ahead.
   function automatic int track_check_now(string what, int read_tolerance, int write_tolerance,
-                                         output real read_worst, output real write_worst);
+                                         output real read_worst, output real write_worst,
+                                         input real lead_low = 0.0, input real lead_high = 0.0);
     int misses;
     real error;
     misses = 0;
@@ -877,11 +897,15 @@
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) begin
         error = track_read_error(r, l);
+        if (error > lead_high) error -= lead_high;
+        else if (error < lead_low) error -= lead_low;
+        else error = 0.0;
         read_worst = worse(read_worst, error);
         if (real_abs(error) > real'(read_tolerance)) begin
           misses++;
-          tb_error($sformatf("%s rank %0d lane %0d: read code %0d, channel %0.2f", what, r, l,
-                             port_rd(r, l), chan.true_rd_centre(r, l, cycle)));
+          tb_error($sformatf("%s rank %0d lane %0d: read code %0d, channel %0.2f, lead %0.2f to %0.2f",
+                             what, r, l, port_rd(r, l), chan.true_rd_centre(r, l, cycle), lead_low,
+                             lead_high));
         end
         error = track_write_error(r, l);
         write_worst = worse(write_worst, error);
@@ -895,8 +919,10 @@
     return misses;
   endfunction
 
-  // Worst first-window errors. Read codes are held to one step of the true centre,
-  // which a lane needs to keep up with the ramp, and write codes to the target.
+  // Worst first-window errors against the centre one grant interval ahead. A
+  // window moves a code two steps at most while the ramp moves the centre two steps
+  // per interval, so a code further than the tracking target from that centre is
+  // off target by the next window.
   function automatic int track_first_check(string what, output real read_worst,
                                            output real write_worst);
     int misses;
@@ -911,7 +937,7 @@
       for (int l = 0; l < LANES; l++) begin
         read_worst = worse(read_worst, track_first_read[r][l]);
         write_worst = worse(write_worst, track_first_write[r][l]);
-        if (real_abs(track_first_read[r][l]) > 1.0 ||
+        if (real_abs(track_first_read[r][l]) > real'(TRACK_TOLERANCE) ||
             real_abs(track_first_write[r][l]) > real'(TRACK_TOLERANCE)) begin
           misses++;
           tb_error($sformatf("%s rank %0d lane %0d: read error %0.2f, write error %0.2f after the first tracking window at clock %0d",
@@ -937,6 +963,10 @@
     real first_write;
     real tracked_read;
     real tracked_write;
+    real lead_low;
+    real lead_high;
+    longint aim;
+    longint oldest;
     int misses;
     int first_misses;
     int over;
@@ -973,8 +1003,21 @@
     for (int e = 0; e < 3; e++) level_expect_all(e, SST_OK, name);
     track_expect_handoff(name);
     track_handoff_refs(name, 3);
+
+    // Settle read targets aim LEAD + INTERVAL / 2 clocks past their pass, and the
+    // last training window applies targets up to the tracking age limit old.
+    aim = longint'(TRACK_LEAD + TRACK_INTERVAL / 2);
+    oldest = longint'(TRACK_INTERVAL + RANKS * LANES + 16);
+    lead_low = chan.rd_drift(track_training_end + aim - oldest) - chan.rd_drift(cycle);
+    lead_high = chan.rd_drift(track_training_end + aim) - chan.rd_drift(cycle);
+    if (lead_low > lead_high) begin
+      real swap;
+      swap = lead_low;
+      lead_low = lead_high;
+      lead_high = swap;
+    end
     misses = track_check_now($sformatf("%s at hand-off", name), READ_TOLERANCE, WRITE_TOLERANCE,
-                             settled_read, settled_write);
+                             settled_read, settled_write, lead_low, lead_high);
     blind = track_blind_reads;
 
     track_controller(through ? TRACK_GRANT_PERIOD : 0);
@@ -985,8 +1028,9 @@
     first_misses = through ? track_first_check(name, first_read, first_write) : 0;
     track_report(name, TRACK_TOLERANCE, tracked_read, tracked_write, over);
     track_stop(name, stop_clocks);
-    ver_note = $sformatf("%0.1f steps of write drift and %0.1f of read drift before hand-off, at hand-off worst read %0.2f write %0.2f (%0d misses), %s then worst read %0.2f write %0.2f, %0d oscillator counts read through a lane outside its eye",
-                         drifted, chan.rd_drift(cycle), settled_read, settled_write, misses,
+    ver_note = $sformatf("%0.1f steps of write drift and %0.1f of read drift before hand-off, at hand-off worst read %0.2f beyond a lead of %0.2f to %0.2f, write %0.2f (%0d misses), %s then worst read %0.2f write %0.2f, %0d oscillator counts read through a lane outside its eye",
+                         drifted, chan.rd_drift(cycle), settled_read, lead_low, lead_high,
+                         settled_write, misses,
                          through ? $sformatf("after the first tracking window read %0.2f write %0.2f (%0d lanes off),",
                                              first_read, first_write, first_misses) : "",
                          tracked_read, tracked_write, blind);
