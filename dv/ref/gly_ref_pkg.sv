@@ -298,6 +298,27 @@ package gly_ref_pkg;
     return int'(k);
   endfunction
 
+  // Clocks by which a read target aims past the pass that wrote it (U of the read
+  // loop), and the oldest read target that a window applies when the shadow port
+  // takes every write at once.
+  function automatic longint read_target_lead(int lead, int interval);
+    longint aim;
+    aim = longint'(lead) + longint'(interval / 2);
+    return (aim > 65535) ? 65535 : aim;
+  endfunction
+
+  function automatic longint read_target_age_limit(int interval, int ranks, int lanes);
+    return longint'(interval) + longint'(ranks * lanes) + 16;
+  endfunction
+
+  // Windows within which every one of D groups pending in the largest class is
+  // applied. A WIN_LEN of 0 counts as 1.
+  function automatic int fair_windows(int pending, int win_len);
+    int length;
+    length = (win_len == 0) ? 1 : win_len;
+    return (pending + length - 1) / length;
+  endfunction
+
   function automatic bit near(real observed, real expected, real tolerance);
     real error;
     error = observed - expected;

@@ -355,7 +355,7 @@
             track_fair_ahead[r][g][other] = 1;
           if (track_fair_ahead[r][g][other]) track_fair_class_size[r][g]++;
         end
-        bound = (track_fair_class_size[r][g] + track_fair_win_len - 1) / track_fair_win_len;
+        bound = gly_ref_pkg::fair_windows(track_fair_class_size[r][g], track_fair_win_len);
         if (track_fair_wait[r][g] > track_fair_worst) track_fair_worst = track_fair_wait[r][g];
         if (track_fair_wait[r][g] >= bound) begin
           track_fair_misses++;
@@ -374,7 +374,7 @@
     longint age;
     longint unsigned stand;
     track_age_windows++;
-    track_target_age_limit = longint'(TRACK_INTERVAL + RANKS * LANES + 16);
+    track_target_age_limit = gly_ref_pkg::read_target_age_limit(TRACK_INTERVAL, RANKS, LANES);
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) track_rd_prev[r][l] = port_rd(r, l);
       stand = (cycle >= track_count_from[r]) ? track_count_next[r] : track_count_stand[r];
@@ -1006,8 +1006,8 @@
 
     // Settle read targets aim LEAD + INTERVAL / 2 clocks past their pass, and the
     // last training window applies targets up to the tracking age limit old.
-    aim = longint'(TRACK_LEAD + TRACK_INTERVAL / 2);
-    oldest = longint'(TRACK_INTERVAL + RANKS * LANES + 16);
+    aim = gly_ref_pkg::read_target_lead(TRACK_LEAD, TRACK_INTERVAL);
+    oldest = gly_ref_pkg::read_target_age_limit(TRACK_INTERVAL, RANKS, LANES);
     lead_low = chan.rd_drift(track_training_end + aim - oldest) - chan.rd_drift(cycle);
     lead_high = chan.rd_drift(track_training_end + aim) - chan.rd_drift(cycle);
     if (lead_low > lead_high) begin
