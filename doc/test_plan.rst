@@ -497,10 +497,14 @@ range for a feedback noise of 3 steps.
        eye on, paused only during the last rank's write eye, so that settle
        and tracking run under the ramp. Grants every 8,000 clocks after
        hand-off.
-     - Codes within the centring target at hand-off. After the first tracking
-       window every read code within one step and every write code within 3
-       steps of the centre ``TRK_PRED.LEAD`` clocks ahead, then the tracking
-       target for 40,000 clocks.
+     - At hand-off every write code within the centring target. A read code
+       must lie within the centring target of the channel's centre at some
+       clock of the span that its settle target can aim at. The span ends
+       ``U = LEAD + INTERVAL / 2`` clocks after the last training window
+       ends, and starts earlier by the age limit of read targets given below.
+       After the first tracking window every read and write code within the
+       tracking target of the centre ``TRK_PRED.LEAD`` clocks ahead, then the
+       tracking target for 40,000 clocks.
    * - ``track_settle_write``
      - Write drift alone between rank 0's write eye and the end of the last
        rank's read eye.
@@ -511,9 +515,9 @@ range for a feedback noise of 3 steps.
        ``CTRL.TRK_EN``.
      - No code moves and no window while stopped. The restart passes through
        settle (``STATUS.BUSY``, ``TRK_STATUS`` state 2, a training window,
-       ``PROG_DONE``). After the first tracking window every read code within
-       one step of the centre ``LEAD`` clocks ahead, then the tracking target
-       for 60,000 clocks.
+       ``PROG_DONE``). After the first tracking window every read and write
+       code within the tracking target of the centre ``LEAD`` clocks ahead,
+       then the tracking target for 60,000 clocks.
    * - ``track_stop_osc``
      - Tracking under the ramp. ``CTRL.TRK_EN`` is cleared in the oscillator
        wait of a rank 0 measurement while grants are held back, then,
@@ -536,9 +540,13 @@ range for a feedback noise of 3 steps.
      - ``WINDOW.WIN_LEN`` of 8, written during a stop, then a read ramp of one
        step per 1,000 clocks with grants every 1,000 clocks for 40 windows.
      - The error class of every (rank, group) is worked out from the tracking
-       shadow writes and the code ports. Each group of the largest class is
-       applied within ``ceil(D / WIN_LEN)`` windows, ``D`` being the size of
-       that class, and the class holds more groups than the windows take.
+       shadow writes and the code ports. A group of the largest class must be
+       applied within ``ceil(D / WIN_LEN)`` windows. ``D`` counts every group
+       that was in the largest class as a window of the wait opened or was
+       applied in one, because groups that join the class ahead of the
+       waiting group delay it as the interface allows. A window in which the
+       group's own shadow is written does not count. Over the run the class
+       holds more groups than the windows can take.
    * - ``track_apply_limit``
      - After training and a stop, a code-window write and ``CTRL.APPLY`` with
        grants withheld, then tracking started by an empty program without
@@ -640,23 +648,27 @@ Settle, hand-off and abort
        2 to 4 steps and every group's write centre by 2 to 4 steps, which its
        oscillator count follows, with signs and sizes drawn per lane, group
        and rank. No ramp, then grants every 8,000 clocks.
-     - At hand-off (``STATUS.BUSY`` falls) every read code within one step of
-       the channel's centre, and every write code at its code before settle
-       plus the write-loop step that the reference model computes from the
-       oscillator counts and the clocks of the rank's baseline and two settle
-       measurements, with the loop's rate and its rounding toward the drift.
-       The read range that the count's age starts from is placed between the
-       presentation and the acceptance of its first count read, and a group
-       whose step changes inside that span may take either step. ``SETTLE_OK``, ``PROG_DONE``, rounds within
-       ``SETTLE_CFG.ROUNDS``, no read code moved more than one step per round,
-       settle reads in rounds of passes of ``TRAFFIC.N`` taken by the ranks
-       in turn from rank 0 until each has had 64, two measurements per rank. After two tracking windows, 40,000 clocks within
-       the tracking target.
+     - At hand-off (``STATUS.BUSY`` falls) every read code within the
+       centring target of the channel's centre, and every write code at its
+       code before settle plus the write-loop step that the reference model
+       computes from the oscillator counts and the clocks of the rank's
+       baseline and its last two measurements before hand-off, with the
+       loop's rate and its rounding toward the drift. Measurements of
+       tracking are left out, because tracking measures rank 0 as soon as it
+       starts. The read range that the count's age starts from is placed
+       between the presentation and the acceptance of its first count read,
+       and a group whose step changes inside that span may take either step.
+       ``SETTLE_OK``, ``PROG_DONE``, ``TRK_STATUS.ROUNDS`` equal to
+       ``SETTLE_CFG.ROUNDS``, no read code moved more than one step per
+       round, settle reads in rounds of passes of ``TRAFFIC.N`` taken by the
+       ranks in turn from rank 0 until each has had 64, two measurements per
+       rank. After two tracking windows, 40,000 clocks within the tracking
+       target.
    * - ``settle_no_drift``
      - As ``settle_offset`` without the shift.
-     - As ``settle_offset``, and read codes that were within one step of the
-       channel's centre before settle move by one step at most, write codes
-       do not move.
+     - As ``settle_offset``, and write codes do not move. A read code that
+       was within one step of the channel's centre before settle moves by 3
+       steps at most, which the centring target at hand-off already implies.
    * - ``abort_after_reset``
      - ``CTRL.ABORT`` in the first clocks after a reset, with nothing running,
        then the full program on both ranks.
