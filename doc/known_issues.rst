@@ -47,28 +47,6 @@ runs whose register writes differed by two.
   tracking is stopped, and after the first window of the restart the codes
   are within 0.98 step read and 1.02 write of the centre ``LEAD`` clocks
   ahead.
-* ``track_fair`` fails: group 5 of rank 1 was passed over in 2 windows while
-  the largest error class held 16 groups (``WIN_LEN`` 8), and the test
-  reports 299 groups of that class at the openings of 41 windows, no more
-  than the windows can take. Groups that join that class ahead of a waiting
-  group delay it as the specification allows, so the test's bound holds
-  only while the class keeps its members.
-* ``track_settle`` fails: at hand-off one read code is 2.65 steps from the
-  channel (limit 2), and after the first tracking window read codes are
-  1.11 steps behind the centre ``LEAD`` clocks ahead where the test allows
-  one. Settle now writes its targets with the tracking lead, and the test's
-  bounds predate that.
-* ``settle_offset`` fails with 67 misses: rank 0's write codes end settle
-  one step above the reference model's prediction (for example 144 where
-  the oscillator step of -3 gives 143), and three read codes end 2 steps
-  from the channel where the test allows one. The prediction follows the
-  specification's write step with the rate term and directed rounding, and
-  the test's read bound predates the settle that carries the lead.
-* ``settle_no_drift`` fails: without a shift of the channel, settle moves
-  seven read codes by two steps (for example from 97 to 95), each of which
-  started within one step of the channel's centre. The test allows a code
-  that starts that close to move by one step at most, which the
-  specification does not give.
 * ``abort_track`` fails after its restart: on the channel with one step of
   jitter the check reports a read error of 3.36 steps on rank 1 lane 5 at
   clock 236,900, while the test's per-lane table after the restart gives at
@@ -178,11 +156,18 @@ Weaknesses
   count. The worst write error in that run is 2.82 steps.
 * A restart of tracking through settle takes about 12,400 clocks when the
   controller grants at once.
-* ``track_fair`` bounds the wait of a pending group by the windows it takes,
-  which holds only while the largest error class keeps its members. Groups
-  that join that class ahead of a waiting group delay it legitimately, so
-  the test's outcome follows the read targets, and it fails with the present
-  read loop.
+* ``track_fair`` bounds the wait of a pending group by every group that was
+  in the largest error class at a window's opening or was applied while it
+  waited, because groups that join the class ahead of it delay it as the
+  specification allows. The bound therefore grows with the joins, up to
+  ``ceil(RANKS * GROUPS / WIN_LEN)`` windows, and the test does not follow
+  the pointer itself.
+* Without drift, settle can move a read code that sits on the channel's
+  centre by two steps (``settle_no_drift``, rank 0 lane 14 from 122 to 120
+  with the centre at 122.00), because the target keeps the loop's phase
+  noise and rounds toward a rate learned from that noise. The specification
+  gives no closer bound for read codes at hand-off than the centring target
+  of 2 steps, which the settle tests apply.
 * The settle case of the tracking unit testbench checks the codes at hand-off
   only and prints the tracking error after it.
 * With whole-step data-lane jitter (the channel's ``integer_jitter``, used
