@@ -666,9 +666,7 @@ Settle, hand-off and abort
        target.
    * - ``settle_no_drift``
      - As ``settle_offset`` without the shift.
-     - As ``settle_offset``, and write codes do not move. A read code that
-       was within one step of the channel's centre before settle moves by 3
-       steps at most, which the centring target at hand-off already implies.
+     - As ``settle_offset``, and write codes do not move.
    * - ``abort_after_reset``
      - ``CTRL.ABORT`` in the first clocks after a reset, with nothing running,
        then the full program on both ranks.

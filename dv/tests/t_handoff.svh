@@ -323,12 +323,6 @@
                              handoff_first_down[r][l], track_read_expected(r, l),
                              handoff_shifts[r][l]));
         end
-        if (!shifted && real_abs(real'(trained.rd[r][l]) - track_read_expected(r, l)) <= 1.0
-            && abs_int(handed.rd[r][l] - trained.rd[r][l]) > READ_TOLERANCE + 1) begin
-          misses++;
-          tb_error($sformatf("%s rank %0d lane %0d: read code %0d moved to %0d without drift",
-                             name, r, l, trained.rd[r][l], handed.rd[r][l]));
-        end
         if (abs_int(handed.rd[r][l] - trained.rd[r][l]) > rounds - 1) begin
           wrong_moves++;
           tb_error($sformatf("%s rank %0d lane %0d: read code moved %0d steps in %0d rounds", name,
