@@ -265,14 +265,8 @@ module gly_upd
     if (|request_valid) wq <= granted;
   end
 
-  // shadow write decode and clamp
+  // shadow write clamp
   always_comb begin
-    for (int r = 0; r < RANKS; r++) begin
-      for (int g = 0; g < GROUPS; g++) begin
-        wq_slot[r*GROUPS+g] = wq_valid && (wq.rank == RANK_W'(r)) && (wq.group == 5'(g));
-      end
-    end
-
     for (int i = 0; i < GROUP_BITS; i++) begin
       lane_value[i] = clamp_value(wq.value[i], LANE_MAX);
       lane_clip[i]  = out_of_range(wq.value[i], LANE_MAX);
@@ -291,34 +285,38 @@ module gly_upd
   end
 
   // shadow array, each value with its step limit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      shadow_q <= {SLOTS{RESET_CODES}};
-      limit_q  <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (wq_slot[s]) begin
+  for (genvar r = 0; r < RANKS; r++) begin : g_rank
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      localparam int SLOT = r * GROUPS + g;
+
+      assign wq_slot[SLOT] = wq_valid && (wq.rank == RANK_W'(r)) && (wq.group == 5'(g));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          shadow_q[SLOT] <= RESET_CODES;
+          limit_q[SLOT]  <= '0;
+        end else if (wq_slot[SLOT]) begin
           for (int i = 0; i < GROUP_BITS; i++) begin
             if (wq.mask[i] && wq.kind == CODE_RD) begin
-              shadow_q[s].rd[i] <= CODE_W'(lane_value[i]);
-              limit_q[s].rd[i]  <= wq.limit;
+              shadow_q[SLOT].rd[i] <= CODE_W'(lane_value[i]);
+              limit_q[SLOT].rd[i]  <= wq.limit;
             end
             if (wq.mask[i] && wq.kind == CODE_WR) begin
-              shadow_q[s].wr[i] <= CODE_W'(lane_value[i]);
-              limit_q[s].wr[i]  <= wq.limit;
+              shadow_q[SLOT].wr[i] <= CODE_W'(lane_value[i]);
+              limit_q[SLOT].wr[i]  <= wq.limit;
             end
           end
           if (wq.mask[0] && wq.kind == CODE_RE) begin
-            shadow_q[s].re <= re_value;
-            limit_q[s].re <= wq.limit;
+            shadow_q[SLOT].re <= re_value;
+            limit_q[SLOT].re  <= wq.limit;
           end
           if (wq.mask[0] && wq.kind == CODE_WDQS) begin
-            shadow_q[s].wdqs <= wdqs_value;
-            limit_q[s].wdqs <= wq.limit;
+            shadow_q[SLOT].wdqs <= wdqs_value;
+            limit_q[SLOT].wdqs  <= wq.limit;
           end
           if (wq.mask[0] && wq.kind == CODE_VREF) begin
-            shadow_q[s].vref <= vref_value;
-            limit_q[s].vref <= wq.limit;
+            shadow_q[SLOT].vref <= vref_value;
+            limit_q[SLOT].vref  <= wq.limit;
           end
         end
       end
@@ -583,21 +581,20 @@ module gly_upd
   end
 
   // outputs
-  always_comb begin
-    for (int r = 0; r < RANKS; r++) begin
-      for (int g = 0; g < GROUPS; g++) begin
-        for (int i = 0; i < GROUP_BITS; i++) begin
-          code.rd[r][g*GROUP_BITS+i] = active_q[r*GROUPS+g].rd[i];
-          code.wr[r][g*GROUP_BITS+i] = active_q[r*GROUPS+g].wr[i];
-        end
-        code.re[r][g]   = active_q[r*GROUPS+g].re;
-        code.wdqs[r][g] = active_q[r*GROUPS+g].wdqs;
-        code.vref[r][g] = active_q[r*GROUPS+g].vref;
-      end
+  for (genvar r = 0; r < RANKS; r++) begin : g_code_rank
+    for (genvar g = 0; g < GROUPS; g++) begin : g_code_group
+      localparam int SLOT = r * GROUPS + g;
+
+      assign code.rd[r][g*GROUP_BITS+:GROUP_BITS] = active_q[SLOT].rd;
+      assign code.wr[r][g*GROUP_BITS+:GROUP_BITS] = active_q[SLOT].wr;
+      assign code.re[r][g] = active_q[SLOT].re;
+      assign code.wdqs[r][g] = active_q[SLOT].wdqs;
+      assign code.vref[r][g] = active_q[SLOT].vref;
     end
-    code.dirty_any = dirty_any;
-    code.hold = hold_q;
   end
+
+  assign code.dirty_any = dirty_any;
+  assign code.hold = hold_q;
 
   // the request is low from the first cycle of reset
   assign phyupd_req = req_q && rst_n;
