@@ -73,9 +73,10 @@ unit-%:
 	  UNIT_CONFIG=$(UNIT_CONFIG) UNIT_COVERAGE=$(UNIT_COVERAGE) bash dv/unit/$*/run.sh $(UNIT_BUILD); \
 	fi
 
+UNIT_PARALLEL ?= 4
 unit:
 	@mkdir -p $(BUILD)
-	@printf '%s\n' $(UNITS) | xargs -P 4 -I{} sh -c \
+	@printf '%s\n' $(UNITS) | xargs -P $(UNIT_PARALLEL) -I{} sh -c \
 	  '$(MAKE) -s --no-print-directory unit-{} > $(BUILD)/unit-{}.log 2>&1 && echo pass > $(BUILD)/unit-{}.rc || echo fail > $(BUILD)/unit-{}.rc'
 	@pass=0; fail=0; known=0; \
 	for u in $(UNITS); do \
@@ -152,17 +153,26 @@ run-%: $(TB)
 # every run writes its coverage data next to its log, for make coverage
 COV_DATA = find $(BUILD)/test $(BUILD)/unit -name '*.dat' ! -name '*__verFiles.dat'
 
-# The unit testbenches run beside the top-level build and then the corner
-# builds, and the tests of each build start when it is built.
-run_all = printf '%s\n' $(1) | xargs -P $(JOBS) -I{} sh -c '$(MAKE) -s --no-print-directory run-{} > /dev/null 2>&1; true'
+# tests, parallel runs, extra make options
+run_all = printf '%s\n' $(1) | xargs -P $(2) -I{} sh -c '$(MAKE) -s --no-print-directory $(3) run-{} > /dev/null 2>&1; true'
+
+# The test target keeps about JOBS processes busy, because runs that share the
+# cores with more than that take longer in CPU time as well. The unit
+# testbenches run two at a time beside the top-level build, whose front end
+# uses one core. The corners are built and run one after another on their own
+# lanes, two of them from four cores up, which end about when the top-level
+# tests do. The top-level tests start in the order of the test list, which
+# puts the longest first.
+CORNER_LANES := $(if $(filter 1 2 3,$(JOBS)),1,2)
+TEST_LANES := $(shell echo $$(( $(JOBS) > $(CORNER_LANES) ? $(JOBS) - $(CORNER_LANES) : 1 )))
 
 test:
 	@mkdir -p $(BUILD)/test $(BUILD)/unit
 	@$(COV_DATA) -delete; touch $(BUILD)/test/coverage.stamp
 	@rm -f $(BUILD)/test/*.log
-	@$(MAKE) -s --no-print-directory unit > $(BUILD)/unit.log 2>&1 & \
-	if $(MAKE) -s --no-print-directory $(TB); then $(call run_all,$(TESTS)) & fi; \
-	$(MAKE) -s --no-print-directory corners && $(call run_all,$(CORNER_TESTS)); \
+	@OMP_NUM_THREADS=1 $(MAKE) -s --no-print-directory unit UNIT_PARALLEL=2 > $(BUILD)/unit.log 2>&1 & \
+	$(call run_all,$(CORNER_TESTS),$(CORNER_LANES),JOBS=1) & \
+	if $(MAKE) -s --no-print-directory $(TB); then $(call run_all,$(TESTS),$(TEST_LANES)); fi; \
 	wait
 	@cat $(BUILD)/unit.log
 	@pass=0; fail=0; known=0; \
