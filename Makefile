@@ -90,13 +90,13 @@ unit:
 
 # top-level testbench
 TB_SRC := $(RTL_SRC) $(shell sed -e 's/\#.*//' -e '/^[-+]/d' $(DV_F) dv/ver.f 2>/dev/null) \
-  $(wildcard dv/tb/*.svh dv/tests/*.svh dv/coverage/*.f dv/coverage/*.vlt)
+  $(wildcard dv/tb/*.svh dv/tb/*.cpp dv/tests/*.svh dv/coverage/*.f dv/coverage/*.vlt)
 
 # build one testbench: binary path, extra options
 define build_tb
 	@mkdir -p $(dir $(1))
 	@$(VERILATOR) --binary $(VFLAGS) $(if $(CXX_OPT),-MAKEFLAGS "$(CXX_OPT)") $(COV_FLAGS) -f $(RTL_F) -f $(DV_F) --top-module gly_tb $(2) \
-	  -Mdir $(dir $(1))obj -o ../$(notdir $(1)) > $(dir $(1))build.log 2>&1 \
+	  dv/tb/gly_inline.cpp -Mdir $(dir $(1))obj -o ../$(notdir $(1)) > $(dir $(1))build.log 2>&1 \
 	  || (tail -40 $(dir $(1))build.log; echo "BUILD FAILED"; exit 1)
 endef
 

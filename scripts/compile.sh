@@ -3,11 +3,18 @@
 # functions are all coroutines holds test processes, which the optimizer takes
 # many minutes over and which run rarely, so it is compiled at -O0. It reads
 # the plain header then, because the precompiled one of the other files was
-# built at their level and GCC refuses it at another. Every compile goes
-# through ccache where it is installed.
+# built at their level and GCC refuses it at another. Such a file also emits
+# -O0 copies of the runtime's inline functions, which the linker may pick for
+# every caller, so dv/tb/gly_inline.cpp supplies optimized copies ahead of
+# them. Every compile goes through ccache where it is installed.
 
 args=("$@")
 source=${args[-1]}
+
+# the runtime's inline functions, linked first
+if [[ $source == *gly_inline.cpp ]]; then
+  args=("${args[@]:0:${#args[@]}-1}" -O2 -fkeep-inline-functions "$source")
+fi
 
 test_processes() {
   local files=("$1")
