@@ -65,9 +65,14 @@ UNIT_CONFIG ?=
 UNIT_COVERAGE ?= 1
 UNIT_BUILD = $(abspath $(BUILD))/unit$(if $(filter 0,$(UNIT_COVERAGE)),-nocov)/$*
 
+# Unit testbenches whose runs take a few seconds compile at -O0, which takes
+# about a third of the build time of their default level.
+QUICK_UNITS := cmd eye lvl seq
+
 unit-%:
 	@mkdir -p $(UNIT_BUILD)
-	@if [ -f dv/unit/$*/Makefile ]; then \
+	@export GLY_CXX_OPT=$(if $(filter $*,$(QUICK_UNITS)),-O0); \
+	if [ -f dv/unit/$*/Makefile ]; then \
 	  $(MAKE) -s -C dv/unit/$* BUILD=$(UNIT_BUILD) CONFIG=$(UNIT_CONFIG) UNIT_COVERAGE=$(UNIT_COVERAGE); \
 	else \
 	  UNIT_CONFIG=$(UNIT_CONFIG) UNIT_COVERAGE=$(UNIT_COVERAGE) bash dv/unit/$*/run.sh $(UNIT_BUILD); \

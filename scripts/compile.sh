@@ -11,6 +11,15 @@
 args=("$@")
 source=${args[-1]}
 
+# one level for every file of a build, precompiled header included
+if [ -n "${GLY_CXX_OPT:-}" ]; then
+  for index in "${!args[@]}"; do
+    case ${args[index]} in
+      -O[0-9s] | -Ofast) args[index]=$GLY_CXX_OPT ;;
+    esac
+  done
+fi
+
 # the runtime's inline functions, linked first
 if [[ $source == *gly_inline.cpp ]]; then
   args=("${args[@]:0:${#args[@]}-1}" -O2 -fkeep-inline-functions "$source")

@@ -111,7 +111,10 @@ processes at `-O0`. Those files also carry `-O0` copies of the runtime's
 inline functions, and the linker keeps the first copy it meets for every
 caller, so the top-level testbench links `dv/tb/gly_inline.cpp` ahead of them.
 It is compiled at `-O2` with every inline function kept. The corner builds
-leave out coverage, which reads none of their runs.
+leave out coverage, which reads none of their runs. The unit testbenches of
+cmd, eye, lvl and seq, whose runs take a few seconds, compile every file at
+`-O0` (`QUICK_UNITS` in the Makefile), which cuts their build time to about a
+third.
 
 ## Measured results
 
