@@ -107,14 +107,15 @@ targets run one after the other.
 
 Every Verilator build compiles through `scripts/compile.sh` and ccache (cache
 in `build/ccache`), which compiles the generated files that hold only test
-processes at `-O0`. Those files also carry `-O0` copies of the runtime's
+processes at `-O0`. The other files of the top-level testbench are compiled
+at `-O2` (`CXX_OPT`). Those files also carry `-O0` copies of the runtime's
 inline functions, and the linker keeps the first copy it meets for every
 caller, so the top-level testbench links `dv/tb/gly_inline.cpp` ahead of them.
 It is compiled at `-O2` with every inline function kept. The corner builds
 leave out coverage, which reads none of their runs. The unit testbenches of
 cmd, eye, lvl and seq, whose runs take a few seconds, compile every file at
-`-O0` (`QUICK_UNITS` in the Makefile), which cuts their build time to about a
-third.
+`-O0` (`QUICK_UNITS` in the Makefile), which cuts the CPU time of their
+target by a quarter to two thirds.
 
 ## Measured results
 
