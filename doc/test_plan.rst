@@ -537,7 +537,7 @@ range for a feedback noise of 3 steps.
        ``IRQ_STATUS.ITEM_FAIL`` are set (and clear before), then the write
        ramp is tracked within 3 steps.
    * - ``track_fair``
-     - ``WINDOW.WIN_LEN`` of 8, written during a stop, then a read ramp of one
+     - ``WINDOW.WIN_LEN`` of 5, written during a stop, then a read ramp of one
        step per 1,000 clocks with grants every 1,000 clocks for 40 windows.
      - The error class of every (rank, group) is worked out from the tracking
        shadow writes and the code ports. A group of the largest class must be

@@ -8,7 +8,7 @@
   localparam int TRACK_INTERVAL = 1024;
   localparam int TRACK_KI_SHIFT = 14;
   localparam int TRACK_STOP_BOUND = 20_000;
-  localparam int TRACK_FAIR_WIN_LEN = 8;
+  localparam int TRACK_FAIR_WIN_LEN = 5;
   localparam int TRACK_FAIR_PERIOD = 1000;
   localparam int TRACK_FAIR_WINDOWS = 40;
 
