@@ -249,6 +249,3 @@ Weaknesses
 * A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is
   checked at the top level by ``stop_apply_withheld`` with the test's own
   timing of the grants, and in the update and sequencer unit testbenches.
-* Yosys's slang front end stops at its unroll limit of 4,000 in gly_upd at the
-  large corner of the tested range (four ranks of 20 groups of 8 bits), so
-  that corner is linted and simulated but not synthesized.

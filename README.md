@@ -95,27 +95,13 @@ coverage and mutants) and ends with its wall and CPU time and a count of
 passed and failed checks. `make synth`, `make netlist` and `make pnr` run
 outside it.
 
-On four cores or more the targets run on two chains, so that about one
-process runs per core. One chain runs test, then coverage and mutants side by
-side, and the other runs lint, elab and formal. Inside the test target the
-top-level tests take all but two of the `JOBS` slots (all but one below four
-cores) once their testbench is built, in the order of
-`dv/tests/test_list.txt`, which puts the longest first. The corners are built
-and run one after another on the remaining slots, and the unit testbenches
-run two at a time beside the top-level build. On fewer than four cores the
-targets run one after the other.
-
-Every Verilator build compiles through `scripts/compile.sh` and ccache (cache
-in `build/ccache`), which compiles the generated files that hold only test
-processes at `-O0`. The other files of the top-level testbench are compiled
-at `-O2` (`CXX_OPT`). Those files also carry `-O0` copies of the runtime's
-inline functions, and the linker keeps the first copy it meets for every
-caller, so the top-level testbench links `dv/tb/gly_inline.cpp` ahead of them.
-It is compiled at `-O2` with every inline function kept. The corner builds
-leave out coverage, which reads none of their runs. The unit testbenches of
-cmd, eye, lvl and seq, whose runs take a few seconds, compile every file at
-`-O0` (`QUICK_UNITS` in the Makefile), which cuts the CPU time of their
-target by a quarter to two thirds.
+On four cores or more the targets run on two chains, one with test,
+coverage and mutants and one with lint, elab and formal, with about one
+process per core, and the longest top-level tests start first. Every Verilator build compiles
+through `scripts/compile.sh` and ccache (cache in `build/ccache`). Generated
+files that hold only test processes compile at `-O0`, the rest of the
+top-level testbench at `-O2`, and the unit testbenches whose runs take
+seconds at `-O0` throughout.
 
 ## Measured results
 
