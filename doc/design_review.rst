@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who worked
 concrete cases through it. A second reading of the plan and the requirements
-added the S rows, and a review of a tracking redesign the T rows (T6 was found after that redesign was built). Each row
+added the S rows, and a review of a tracking redesign the T rows (T6 and T7 were found after that redesign was built). Each row
 gives the failing case, its severity, the fix that the design carries (or why
 there is none), and the test or run that covers it. Test names are those of
 the top-level test list (``make test``) unless a make target is named.
@@ -260,3 +260,15 @@ the top-level test list (``make test``) unless a make target is named.
        real channel's is continuous. The group's DQS jitter stays in whole
        steps. The whole-step case stays in the suite.
      - ``track_target``, ``track_target_integer_jitter``
+   * - T7
+     - With the specified detector slope of 16 per step of jitter, a channel
+       of one step saturates the detector at one step. A code led past that
+       range reads as a centre ahead of the phase, so settle winds the group
+       rate up and the lead carries the targets tens of steps away.
+     - high
+     - A full lane with at least seven eighths of its votes on one side only
+       bounds the centre, and its innovation is set to 0 when it points back
+       from that bound. The tests program the slope for their channel's
+       jitter.
+     - ``track_target_low_jitter``, ``track_osc_bound``, ``abort_settle``,
+       ``track_restart_drain``, ``make unit-trk`` (``settle_ramp_1``)
