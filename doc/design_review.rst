@@ -3,10 +3,11 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who worked
 concrete cases through it. A second reading of the plan and the requirements
-added the S rows, and a review of a tracking redesign the T rows (T6 and T7 were found after that redesign was built). Each row
-gives the failing case, its severity, the fix that the design carries (or why
-there is none), and the test or run that covers it. Test names are those of
-the top-level test list (``make test``) unless a make target is named.
+added the S rows, and a review of a tracking redesign the T rows (T6 and T7
+were found after that redesign was built). Each row gives the failing case,
+its severity, the fix that the design carries (or why there is none), and the
+test or run that covers it. Test names are those of the top-level test list
+(``make test``) unless a make target is named.
 
 .. list-table::
    :header-rows: 1
