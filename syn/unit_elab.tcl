@@ -27,4 +27,8 @@ set module "${unit}\$gly_top.u_${instance}"
 yosys rename $module $unit
 hierarchy -top $unit
 opt_clean -purge
+
+# write_verilog has no expression for a bitwise mux and writes it as an
+# instance of a module that the flow cannot find
+bwmuxmap
 write_verilog -noattr $::env(UNIT_VERILOG)
