@@ -31,7 +31,7 @@ for unit in "$@"; do
   need cells "$(grep -oP '^\s*\K[0-9]+(?= +[0-9.E+-]+ +cells$)' "$stat" 2>/dev/null | tail -1)"
   macros=$(grep -oP '^\s*\K[0-9]+(?= .*fakeram7_256x32)' "$stat" 2>/dev/null | tail -1)
   [ -f "$stat" ] && line="$line macros ${macros:-0}"
-  need area "$(grep -oP 'Design area \K[0-9.]+' "$reports/6_finish.rpt" 2>/dev/null | tail -1)"
+  need area "$(grep -oP 'Design area \K[0-9.]+' "$logs/6_report.log" 2>/dev/null | tail -1)"
 
   timing=$reports/pnr_timing.rpt
   [ -f "$timing" ] || fail "$unit: missing $timing"
@@ -48,7 +48,7 @@ for unit in "$@"; do
   grep -qs "Complete detail routing" "$route_log" || fail "$unit: detailed routing did not complete"
   need drc "$drc"
   [ "${drc:-0}" = 0 ] || fail "$unit: router DRC violations"
-  unrouted=$(grep -ohP '"[a-z_]*unrouted[a-z_]*"\s*:\s*\K[0-9]+' "$logs"/5_*.json 2>/dev/null | tail -1)
+  unrouted=$(grep -oP '^unrouted nets: \K[0-9]+' "$timing" 2>/dev/null | tail -1)
   need unrouted "$unrouted"
   [ "${unrouted:-0}" = 0 ] || fail "$unit: unrouted nets"
 

@@ -60,10 +60,24 @@ endif
 # a unit at the layout size, with the macros placed by the flow
 ifneq ($(UNIT),)
 export UNIT_TOP_PARAMS = RANKS 1 GROUPS 4 GROUP_BITS 4 FINE_W 6
-# a unit has thousands of port bits, so its pins are packed at one track and
-# its core is sized for the perimeter they need
-export CORE_UTILIZATION = 30
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# A unit has thousands of port bits, most of them without a load, so its die
+# is set by the perimeter the pins need rather than by its cells. The pins are
+# placed two tracks apart on M4 and M5 (96 nm) to leave the router room for a
+# via beside each pin, which needs a side of about 0.026 um per port bit. The
+# 5 um ring between the pins and the rows is where their wires fan in.
+DIE_SIDE_gly_regs = 140
+DIE_SIDE_gly_trk = 130
+DIE_SIDE_gly_lvl = 125
+DIE_SIDE_gly_seq = 120
+DIE_SIDE_gly_eye = 115
+DIE_SIDE_gly_upd = 110
+DIE_SIDE_gly_cmd = 110
+DIE_SIDE_gly_cmp = 110
+DIE_SIDE = $(DIE_SIDE_$(UNIT))
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 $(DIE_SIDE) $(DIE_SIDE)
+export CORE_AREA = 5 5 $(shell echo $$(($(DIE_SIDE) - 5))) $(shell echo $$(($(DIE_SIDE) - 5)))
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 export PLACE_DENSITY = 0.60
 # the placer's timing and routability passes cost most of its run time, and
 # the repairs after placement and clock-tree synthesis close the timing

@@ -19,6 +19,20 @@ if { [file exists $spef] } {
   estimate_parasitics -placement
 }
 
+# signal nets with two or more pins and no wire
+if { $stage == "6_final" } {
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+      continue
+    }
+    if { [$net getITermCount] + [$net getBTermCount] >= 2 && [$net getWire] == "NULL" } {
+      incr unrouted
+    }
+  }
+  puts "unrouted nets: $unrouted"
+}
+
 # worst setup and hold path per corner
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
