@@ -60,27 +60,27 @@ Features not built
 
 * ``make pnr`` lays out the eight units one at a time, each at the layout
   size (one rank of four groups of four bits) from the one configuration and
-  constraint file. No unit has finished detailed routing, so routed timing
-  at both corners, the router's DRC count and the check that every net is
-  routed (syn/check_pnr.sh) are measured for no unit. The best figures, each
-  from a run stopped in detailed routing for lack of time on a machine
-  shared with simulation jobs, are these.
+  constraint file. Two units are finished and pass ``syn/check_pnr.sh``:
+  every net routed, no router DRC violation, and no negative setup or hold
+  slack at either corner (slack in ps).
 
-  ========  ======  ==================  ===============  ==========================
-  Unit      Cells   Setup slack after   Hold slack       Router violations by
-                    global routing      (slow corner)    iteration
-  ========  ======  ==================  ===============  ==========================
-  gly_cmp   18,939  +174 ps             met              4,521
-  gly_upd   11,263  +357 ps             +28 ps           4,238, 813, 691 (partial)
-  gly_cmd   14,872  +305 ps             met              4,033, 549
-  ========  ======  ==================  ===============  ==========================
+  ========  =====  ==========  ================  ================  =====
+  Unit      Cells  Area (um2)  Slow setup/hold   Fast setup/hold   Run
+  ========  =====  ==========  ================  ================  =====
+  gly_seq   2,669  496         +718 / +62        +1,239 / +29      83 min
+  gly_lvl   8,005  1,219       +944 / +45        +1,368 / +20      115 min
+  ========  =====  ==========  ================  ================  =====
 
-  gly_regs, gly_seq, gly_eye, gly_lvl and gly_trk were not run, and the
-  ``phyupd_ack`` and ledger-head paths have not been timed in a placed unit.
+  gly_upd (11,116 cells) meets timing after global routing (+203 ps setup
+  and +40 ps hold at the slow corner, +492 and +24 ps at the fast one) and
+  was still in detailed routing, with 4,677 violations after the first
+  pass, when the figures were taken. gly_cmd was in global routing, and
+  gly_eye, gly_regs, gly_cmp and gly_trk have not been laid out with the
+  present settings. Each layout took one to two hours on two cores, beside
+  simulation jobs.
 * A unit has 3,900 to 5,200 port bits, most of them the configuration and
-  code interfaces. Its pins are packed one track apart and its core is sized
-  at 30 % utilization for their perimeter, so its global routing uses about
-  11 % of the resources.
+  code interfaces, and most without a load. Its die is sized for its pins,
+  placed two tracks apart, so the cells fill a small part of the core.
 
 Missed targets
 --------------
@@ -98,13 +98,14 @@ Missed targets
   against the grant grid reach 3.0 to 4.06 steps (``track_ramp_handoff``,
   ``track_ramp_late`` and their mirrors). The target is therefore not met
   with margin.
-* Clock: the default build meets 2.78 ns at the floorplan stage only, and no
-  unit has routed timing yet. The earlier layout of the whole top at the
-  layout size met setup and hold after clock-tree synthesis, and after global
-  routing missed hold by up to 2.6 ps at two inputs of an oscillator baseline
-  memory macro at the fast corner. A unit laid out alone is timed with 1,000
-  ps of each period given to the neighbour at every port, so a path that
-  crosses units is not timed as a whole.
+* Clock: the default build meets 2.78 ns at the floorplan stage only, and
+  routed timing exists for gly_seq and gly_lvl alone. The earlier layout of
+  the whole top at the layout size met setup and hold after clock-tree
+  synthesis, and after global routing missed hold by up to 2.6 ps at two
+  inputs of an oscillator baseline memory macro at the fast corner. A unit
+  laid out alone is timed with 1,000 ps of each period given to the
+  neighbour at every port, so a path that crosses units is not timed as a
+  whole.
 * The synthesis figures of the default build were taken on the design before
   the last changes to the shadow-port priority of the update unit and to the
   end of an aborted settle. The unit figures come from the current design,
@@ -137,10 +138,11 @@ Weaknesses
 * The corner builds of the test target use four groups and train two
   channels each.
 * The ``phyupd_ack`` input and the ledger head feed several thousand flop
-  enables. After placement of the layout build their paths have 992 ps and
-  895 ps of setup slack at the slow corner. In the default build they are
-  timed at the floorplan stage only (+1,320 ps and +1,500 ps), without the
-  wires of a placement.
+  enables. In the units laid out alone, ``phyupd_ack`` has 1,119 ps of setup
+  slack at the slow corner and 1,438 ps at the fast one after global routing
+  of gly_upd, and the ledger head 976 and 1,368 ps after placement of gly_cmd
+  with an ideal clock. In the default build they are timed at the floorplan
+  stage only, without the wires of a placement.
 * The result and eye-map memories use the 256 x 32 macro even where a word
   holds 16 bits.
 * A code-window write can wait for one latency-step burst of the sequencer

@@ -114,8 +114,8 @@ last test and documentation fixes, except where the row says otherwise.
 | Write centres, same channels | within 3 fine steps | worst 2.0 steps, no miss | `make test` (centring_0 to centring_9) |
 | Full training at the corners of the tested range, 2 channels each | read within 2, write within 3 fine steps | worst 1 step read and write, no miss | `make test` (corner_*) |
 | Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | 465,365 clocks | `make test` (budget) |
-| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000, channel jitter continuous | within 3 fine steps | 2.55 read and 1.55 write with three steps of jitter, no lane over (met in this run, 3.53 with one lane over in a run with one more setup write); 3.74 with one step (missed) | `make test` (track_target, track_target_low_jitter) |
-| Tracking under ramps that start at four phases against the grant grid, a traffic gap, a late grant, uneven traffic and a restart under slow grants | within 3 fine steps | ramps 2.45 to 4.06 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); restart under slow grants converges (2.50 read, 1.50 write after it), 3.50 before its stop (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix, track_restart_slow) |
+| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000, channel jitter continuous | within 3 fine steps | 2.55 read and 1.55 write with three steps of jitter, 2.54 and 2.54 with one step, no lane over (met in this run, without margin: 3.53 with one lane over in a run whose setup had one more register write) | `make test` (track_target, track_target_low_jitter) |
+| Tracking under ramps that start at four phases against the grant grid, a traffic gap, a late grant, uneven traffic, a restart under slow grants, and restarts on a channel of one step | within 3 fine steps | ramps 2.45 to 4.06 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); restart under slow grants converges (2.50 read, 1.50 write after it), 3.50 before its stop (missed); after a restart on one step of jitter 3.05 and 3.36 (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix, track_restart_slow, track_stop, abort_track) |
 | Abort in each of the six steps, early, in the middle and in the exit range, on both ranks, then a full rerun | outcome as specified, rerun on target | passed | `make test` (abort_table to abort_write_eye, abort_early, abort_middle, abort_exit) |
 | Abort in settle, while its reads run and while its window applies | outcome as specified | passed | `make test` (abort_settle, abort_settle_traffic) |
 | Invariants on the proof build | proved | 5 of 5 unbounded | `make formal` |
@@ -127,9 +127,9 @@ last test and documentation fixes, except where the row says otherwise.
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +461 ps worst setup slack, 2.32 ns minimum period (earlier design) | `make synth` |
 | Layout of gly_cmp, gly_upd and gly_cmd alone at the layout size, slow corner | no negative setup or hold slack | after global routing +174, +357 and +305 ps setup, no hold violation; detailed routing stopped with 4,521, 691 and 549 violations left | `make pnr` (`UNITS=...`) |
 | Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | not measured (listed) | `make pnr` |
-| Cells, layout-size top | | 130,609 cells, 8 fakeram7_256x32 macros (earlier design) | `make netlist` (synthesis step) |
+| Cells, layout-size top | | 142,727 cells, 8 fakeram7_256x32 macros, 21,228 um2 | `make netlist` (synthesis step) |
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
-| Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,248 clocks, worst read-centre miss 1 fine step | `make netlist` |
+| Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
 
 The figures marked as an earlier design, and the two netlist checks below
 them, come from the design without the stored error classes, the per-code
