@@ -125,8 +125,9 @@ last test and documentation fixes, except where the row says otherwise.
 | CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 39 minutes 47 seconds, 266 CPU-minutes (missed, listed) | `bash .ci/run` |
 | Cells, default build | | 490,370 cells, 11 fakeram7_256x32 macros, 66,025 um2 (earlier design) | `make synth` |
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +461 ps worst setup slack, 2.32 ns minimum period (earlier design) | `make synth` |
-| Layout of gly_cmp, gly_upd and gly_cmd alone at the layout size, slow corner | no negative setup or hold slack | after global routing +174, +357 and +305 ps setup, no hold violation; detailed routing stopped with 4,521, 691 and 549 violations left | `make pnr` (`UNITS=...`) |
-| Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | not measured (listed) | `make pnr` |
+| Routed layout of gly_seq and gly_lvl alone at the layout size | every net routed, no router DRC violation, no negative slack at either corner | both met: 0 violations, 0 unrouted nets, setup +718 and +944 ps, hold +62 and +45 ps at the slow corner, setup +1,239 and +1,368 ps, hold +29 and +20 ps at the fast corner | `make pnr` (`UNITS="gly_seq gly_lvl"`) |
+| Layout of gly_upd alone, after global routing | no negative setup or hold slack | +203 ps setup, +40 ps hold (slow corner), +492 and +24 ps (fast); detailed routing not finished | `make pnr` (`UNITS=gly_upd`) |
+| Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | 2 of 8 units finished (missed, listed) | `make pnr` |
 | Cells, layout-size top | | 142,727 cells, 8 fakeram7_256x32 macros, 21,228 um2 | `make netlist` (synthesis step) |
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
 | Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
