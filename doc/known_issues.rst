@@ -46,13 +46,20 @@ runs whose register writes differed by two.
   Before the stop the worst error is 2.55 steps, no lane moves while
   tracking is stopped, and after the first window of the restart the codes
   are within 0.98 step read and 1.02 write of the centre ``LEAD`` clocks
-  ahead.
+  ahead. Rank 1 group 1 keeps over the stop a rate 3.5 % above the ramp
+  (4,342 against 4,194 in units of 2^-24 step per clock), which the restart
+  keeps as specified. Its windows then leave its codes 2.86 to 3.05 steps
+  ahead of the centre, still more than one step ahead just before the next
+  window, so every innovation of the group is dropped by the one-sided rule
+  for saturated collections and the rate stays wrong for about 67,000
+  clocks while the phase drifts 0.4 step ahead.
 * ``abort_track`` fails after its restart: on the channel with one step of
-  jitter the check reports a read error of 3.36 steps on rank 1 lane 5 at
-  clock 236,900, while the test's per-lane table after the restart gives at
-  most 2.40 steps read and 1.62 write. The cause has not been traced. Before
-  the restart the worst errors are 2.52 steps read and write, and the abort
-  into a pending and into an open tracking window is ignored as specified.
+  jitter rank 1 lane 5 reaches a read error of 3.36 steps at clock 236,900,
+  for the same reason as ``track_stop`` (the same group and kept rate). Its
+  phase is 0.25 step ahead at hand-off, so its code lands one step above its
+  neighbours until the group is pulled in at clock 243,095. Before the
+  restart the worst errors are 2.52 steps read and write, and the abort into
+  a pending and into an open tracking window is ignored as specified.
 
 
 Features not built
@@ -229,7 +236,12 @@ Weaknesses
   and 0.84 in 80, and the unit testbench gives ``settle_ramp_1`` 80 rounds
   for that reason. A phase that runs ahead of the centre while its code
   leads past the range is not corrected until the centre comes back within
-  one step of the code.
+  one step of the code. In tracking on such a channel the lead of about 2.2
+  steps under the ramp keeps a group's codes past that range for most of
+  each interval, so a rate error kept over a restart is corrected slowly or
+  not at all (``track_stop``, ``abort_track``). The specification's loop
+  needs a detector range wider than the lead at one step of jitter, or
+  measurements taken where the code is near the centre.
 * The first oscillator count after a baseline, when it comes less than
   65,535 clocks later, turns any shift since the baseline into rate, so a
   static shift of 4 steps moves rank 1's write codes 5 steps in
