@@ -80,8 +80,8 @@ Features not built
 
   gly_upd (11,116 cells) meets timing after global routing (+203 ps setup
   and +40 ps hold at the slow corner, +492 and +24 ps at the fast one) and
-  was still in detailed routing, with 4,677 violations after the first
-  pass, when the figures were taken. gly_cmd was in global routing, and
+  was stopped for time in detailed routing, with 4,677 violations after
+  the first pass. gly_cmd was stopped in global routing, and
   gly_eye, gly_regs, gly_cmp and gly_trk have not been laid out with the
   present settings. Each layout took one to two hours on two cores, beside
   simulation jobs.
