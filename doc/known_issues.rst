@@ -253,13 +253,17 @@ Weaknesses
   length, under drift that changed during the stop, is the case.
 * A count read through a lane outside its eye passes ``OSC_BOUND`` in most
   cases, and in settle its target is applied in full.
-* One run of ``bash .ci/run`` on a clean clone with 8 cores took 39 minutes
-  47 seconds and 266 CPU-minutes (user plus system), against limits of
-  about 30 minutes and 150 CPU-minutes. The CPU estimate from timed pieces
-  before that run was 158 minutes. On 2 cores the run would take at least
-  133 minutes, over the limit of 120, and has not been run there. The
-  largest shares are the top-level simulations of the long tracking tests
-  and the testbench builds.
+* One run of ``bash .ci/run`` on a clean clone with 8 cores took 54 minutes
+  52 seconds and 229 CPU-minutes (user plus system), against limits of about
+  30 minutes and 150 CPU-minutes. A synthesis job ran beside it on one to
+  two cores, and two layout jobs for its first minutes, so the wall time is
+  longer than on an idle machine. The test target took 34 minutes of it.
+  The largest shares are the top-level simulations (the ten centring tests
+  about 4 CPU-minutes each, the long tracking tests 2 to 3 each) and the
+  testbench builds. The mutant rows of the update unit rebuild its
+  testbench at ``-O2`` and take up to 11 minutes each at the end of the
+  run. On 2 cores the run would take about 115 minutes or more, close to
+  the limit of 120, and has not been run there.
 * A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is
   checked at the top level by ``stop_apply_withheld`` with the test's own
   timing of the grants, and in the update and sequencer unit testbenches.

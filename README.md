@@ -106,7 +106,8 @@ seconds at `-O0` throughout.
 ## Measured results
 
 Figures from one `bash .ci/run` on a clean clone of the design before its
-last test and documentation fixes, except where the row says otherwise.
+last documentation changes (125 checks passed, 0 failed), except where the
+row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -122,7 +123,7 @@ last test and documentation fixes, except where the row says otherwise.
 | Line and branch coverage of the design | at least 90% | 98.1% of lines, 99.4% of branches (the register unit's data from a rerun of its fixed testbench in the same build folder) | `make coverage` |
 | Cover points of the test plan | all reached | 11 of 11 (tests listed as failing are not asked for the every-test point) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, 0 waived | `make mutants` |
-| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 39 minutes 47 seconds, 266 CPU-minutes (missed, listed) | `bash .ci/run` |
+| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 54 minutes 52 seconds, 229 CPU-minutes, with a synthesis job beside it (missed, listed) | `bash .ci/run` |
 | Cells, default build | | 490,370 cells, 11 fakeram7_256x32 macros, 66,025 um2 (earlier design) | `make synth` |
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +461 ps worst setup slack, 2.32 ns minimum period (earlier design) | `make synth` |
 | Routed layout of gly_seq and gly_lvl alone at the layout size | every net routed, no router DRC violation, no negative slack at either corner | both met: 0 violations, 0 unrouted nets, setup +718 and +944 ps, hold +62 and +45 ps at the slow corner, setup +1,239 and +1,368 ps, hold +29 and +20 ps at the fast corner | `make pnr` (`UNITS="gly_seq gly_lvl"`) |
