@@ -113,10 +113,12 @@ Missed targets
   laid out alone is timed with 1,000 ps of each period given to the
   neighbour at every port, so a path that crosses units is not timed as a
   whole.
-* The synthesis figures of the default build were taken on the design before
-  the last changes to the shadow-port priority of the update unit and to the
-  end of an aborted settle. The unit figures come from the current design,
-  and those of gly_upd from its version with stored error classes.
+* The default build's synthesis (498,434 cells) and floorplan-stage timing
+  (+453 ps) come from one ``make synth`` run, which had not yet printed the
+  ``phyupd_ack`` and ledger-head paths of the default build when they were
+  read. It took about 80 minutes on two cores beside other jobs, most of it
+  in ABC mapping, and a first run beside two layout jobs was stopped when
+  free memory fell under 3 GB.
 
 Weaknesses
 ----------
@@ -262,7 +264,9 @@ Weaknesses
   about 4 CPU-minutes each, the long tracking tests 2 to 3 each) and the
   testbench builds. The mutant rows of the update unit rebuild its
   testbench at ``-O2`` and take up to 11 minutes each at the end of the
-  run. On 2 cores the run would take about 115 minutes or more, close to
+  run. At ``-O0`` its build takes half the CPU time, but the run of row 19
+  took over four CPU-minutes before it was stopped, so that testbench stays
+  at ``-O2``. On 2 cores the run would take about 115 minutes or more, close to
   the limit of 120, and has not been run there.
 * A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is
   checked at the top level by ``stop_apply_withheld`` with the test's own

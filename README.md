@@ -124,8 +124,8 @@ row says otherwise.
 | Cover points of the test plan | all reached | 11 of 11 (tests listed as failing are not asked for the every-test point) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, 0 waived | `make mutants` |
 | CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 54 minutes 52 seconds, 229 CPU-minutes, with a synthesis job beside it (missed, listed) | `bash .ci/run` |
-| Cells, default build | | 490,370 cells, 11 fakeram7_256x32 macros, 66,025 um2 (earlier design) | `make synth` |
-| Clock, slow corner, floorplan stage, default build | 2.78 ns | +461 ps worst setup slack, 2.32 ns minimum period (earlier design) | `make synth` |
+| Cells, default build | | 498,434 cells, 11 fakeram7_256x32 macros, 68,347 um2 | `make synth` (synthesis report) |
+| Clock, slow corner, floorplan stage, default build | 2.78 ns | +453 ps worst setup slack, 2.32 ns minimum period | `make synth` (floorplan report) |
 | Routed layout of gly_seq and gly_lvl alone at the layout size | every net routed, no router DRC violation, no negative slack at either corner | both met: 0 violations, 0 unrouted nets, setup +718 and +944 ps, hold +62 and +45 ps at the slow corner, setup +1,239 and +1,368 ps, hold +29 and +20 ps at the fast corner | `make pnr` (`UNITS="gly_seq gly_lvl"`) |
 | Layout of gly_upd alone, after global routing | no negative setup or hold slack | +203 ps setup, +40 ps hold (slow corner), +492 and +24 ps (fast); detailed routing not finished | `make pnr` (`UNITS=gly_upd`) |
 | Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | 2 of 8 units finished (missed, listed) | `make pnr` |
@@ -133,14 +133,15 @@ row says otherwise.
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
 | Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
 
-The figures marked as an earlier design, and the two netlist checks below
-them, come from the design without the stored error classes, the per-code
-step limit, the command hold and the split command unit. The default build's
-timing was taken at the floorplan stage, with ideal clocks and no wires. The
-layout runs unit by unit, because the whole top at its smallest tested size
-(about 130,000 cells) needs more memory in detailed routing than these
-machines have. Each unit is taken out of the top elaborated at the layout
-size, so its ports have the widths of that size, and its ports are
+The default build's figures are those of its synthesis and floorplan reports,
+read before the run of `make synth` had printed its named paths. The netlist
+figures come from the design before the read loop's rule for saturated
+collections, which adds a compare and a sign test in gly_trk. The default
+build's timing was taken at the floorplan stage, with ideal clocks and no
+wires. The layout runs unit by unit, because the whole top at its smallest
+tested size (about 140,000 cells) needs more memory in detailed routing than
+these machines have. Each unit is taken out of the top elaborated at the
+layout size, so its ports have the widths of that size, and its ports are
 constrained with separate minimum and maximum delays. A path that crosses
 units is therefore timed per unit only.
 
