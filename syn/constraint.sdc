@@ -13,12 +13,14 @@ set clk_period 2778
 # A port between two units gets 1,000 ps of the period on its far side (the
 # neighbour's clock-to-output and logic, or its logic and setup), which leaves
 # the near side about 1.7 ns and the wires between the units the rest. The
-# minimum of 50 ps is a fast-corner clock-to-output with no logic, so hold is
-# checked as if the neighbour's flop drove or captured the port directly.
+# minimum delays stand for a neighbour's flop that drives or captures the port
+# directly, from the fast library's DFFHQNx1: a clock-to-output of 32 ps at the
+# lowest slew and load, and a hold time of up to 14 ps at slews up to 20 ps,
+# which a capturing neighbour asks for as a minimum output delay of -14 ps.
 set in_max 1000
-set in_min 50
+set in_min 32
 set out_max 1000
-set out_min 50
+set out_min -14
 
 create_clock -name $clk_name -period $clk_period [get_ports clk]
 # hold compares launch and capture on the same edge, so cycle jitter does not
