@@ -152,8 +152,7 @@ Read data
 A read of rank ``r`` is any RD, or an MRR, accepted at clock ``t``. Its burst
 beat ``b`` (0 to 15) is presented by a lane that samples inside its eye at core
 beat ``16t + L_r + b``, where ``L_r`` is the round-trip latency of rank ``r`` in
-beats. ``L_r`` is a property of the channel and is measured by the latency
-step.
+beats, a property of the channel.
 
 The eye of lane ``l`` of rank ``r`` is centred at read code
 ``E = CENTRE + S_l`` (in fine steps), where ``S_l`` is the lane's skew, and has a
@@ -161,8 +160,11 @@ width ``W`` that depends on the group's Vref code. With read code ``c`` and
 jitter ``j``, the lane captures burst bit ``b + k`` at the core beat where bit
 ``b`` is due, provided that ``|c + j - E - k * 2^FINE_W| < W / 2`` for some
 integer ``k``. A code one UI later therefore shows every bit one beat earlier.
-Outside every eye the lane shows arbitrary bits. At the measured ``L_r``, each
-lane passes in exactly one eye (``k = 0``) of its code range.
+Outside every eye the lane shows arbitrary bits. The latency step measures
+``L_r``, or a beat below or above it when every lane's eye lies in one half of
+the code range, and the read codes then sit one UI above or below the
+``k = 0`` centres, which samples at the same instant. At the measured latency
+each lane passes in exactly one eye of its code range.
 
 Data that arrives when no read of the block is due is ignored. Valid beats,
 rank tags and DQS samples do not take part in the compare.
@@ -259,7 +261,11 @@ The block raises ``phyupd_req`` when it has codes to apply. The controller
 drains its own traffic and every outstanding read, stops accepting injected
 commands, and raises ``phyupd_ack``. While both are 1 the block copies codes
 from its shadow array to the active array, one (rank, group) per cycle, then
-drops ``phyupd_req``. The controller then drops ``phyupd_ack``.
+drops ``phyupd_req``. The controller then drops ``phyupd_ack``. A (rank, group)
+is taken in a cycle in which both are 1 and written two cycles later if
+``phyupd_ack`` is still 1 then, so the first code changes after the third such
+cycle. The pairs taken in the two cycles before an acknowledge drop are not
+applied and count as taken.
 
 Rules seen at the ports:
 
@@ -379,7 +385,8 @@ Command table
 Each entry is one command (``ACT``, ``RD``, ``WR``, ``PRE``, ``MRW``, ``MRR``)
 or ``WAIT``, sent to the rank that the program is running. After an entry's
 command is accepted (or at once for ``WAIT``) the block waits ``WAIT`` clocks
-before it presents the next. ``PRE_ALL`` turns a PRE into a precharge of all
+before it presents the next. A ``WAIT`` entry may add one clock of its own.
+``PRE_ALL`` turns a PRE into a precharge of all
 banks. An ``RD`` from the table is not compared. An ``MRR`` is captured into
 ``MRR_VALUE``. A ``WR`` carries zero data.
 
@@ -421,9 +428,9 @@ For an alignment ``L``, the estimated centre of an arrived lane is
 ``[0, CODE_MAX]``, then, among those, the one whose smallest margin
 ``min(e, CODE_MAX - e)`` over the lanes inside is largest, then the smallest
 ``L``. If fewer than half of the lanes arrived the step ends with
-``STEP_FAIL`` and ``LATENCY`` of the rank is unchanged. Otherwise ``LATENCY``
-of the rank is set to ``L``. The read codes are then restored to their values
-at the step's start.
+``STEP_FAIL`` and ``LATENCY`` of the rank is unchanged. Otherwise the step ends
+with ``OK`` and ``LATENCY`` of the rank is set to ``L``. The read codes are
+then restored to their values at the step's start.
 
 Read-eye step
 ~~~~~~~~~~~~~
@@ -503,7 +510,7 @@ Write-eye step
 
 As the read eye at the nominal point alone, with the write launch codes swept
 and write passes as traffic. Results go to the write half of the results
-memory.
+memory. The Vref codes keep the values that the read eye chose.
 
 Write-leveling step
 ~~~~~~~~~~~~~~~~~~~
@@ -676,13 +683,12 @@ last round the step is settled when every lane of every enabled rank has
 ``BOUND / 16`` fine step. ``BOUND`` should be at least 4.5 times the standard
 deviation of that average when the loop is locked (see "Read loop").
 
-After the last round the read loop runs its tracking passes (every
-``TRK_CFG.INTERVAL`` clocks, as in tracking, with the step limit off), so the
-read targets stay fresh while the write codes are corrected. Every enabled
-rank that has an oscillator baseline is measured twice, each time followed by
-a training window that applies its write targets and the read targets
-pending (see "Write loop"). Without such a rank one training window applies
-the read targets. Settle then ends and tracking starts with the phases and
+After the last round every enabled rank that has an oscillator baseline is
+measured twice. After each set of measurements the read loop runs one pass
+(step limit off, whatever ``TRK_CFG.INTERVAL``) and a training window applies
+the write and read targets (see "Write loop"). Without such a rank one pass
+and one training window follow the last round. Settle then ends and tracking
+starts with the phases and
 rates that settle left. The read loop is not initialised again.
 
 ===================================  ============  ===========================
@@ -768,7 +774,7 @@ at the start of tracking. In both cases the initialisation counts as a restart
 since the last ``CTRL.START`` or reset.
 
 A pass visits every lane of every enabled rank in turn, one (rank, group)
-after the other. In tracking, and after the rounds of settle, a pass starts
+after the other. In tracking a pass starts
 ``TRK_CFG.INTERVAL`` clocks after the start of the previous one (0 turns the
 read loop off), or as soon as the previous pass and its shadow writes have
 ended when that takes longer. It runs whether or not votes came, so every
@@ -776,7 +782,8 @@ target is rewritten at each interval, and a phase keeps advancing by its rate
 through a gap in the traffic. ``t`` is the clock count at the start of the
 pass and ``dt`` the number of clocks from the start of the loop's previous
 pass (or the settle initialisation) to ``t``, saturated at 65535. A visit
-takes the lane's collection as it stood two clocks before the visit.
+takes the lane's collection as it stood two clocks before the visit. Which of
+the votes of the clocks during a pass its visits take is not specified.
 
 At its visit each lane, with active read code ``A``, is updated as follows.
 All divisions by powers of two round toward minus infinity, and ``R`` is the
@@ -887,7 +894,9 @@ end of training. At the end of each rank's write-eye step (status ``OK`` or
 ``ITEM_FAIL``) the block runs one oscillator measurement on the rank after
 the step's exit range and before the step ends, and keeps each group's count
 as its baseline ``C0`` together with the rank's active write codes ``W0``. A
-rank without a baseline has no write tracking and no settle write correction.
+baseline stays until reset or the rank's next write-eye step, and
+``CTRL.START`` keeps it. A rank without a baseline has no write tracking and no
+settle write correction.
 
 One measurement of a rank runs the command-table range
 ``TRK_RANGES.OSC_START_IDX`` and ``OSC_START_CNT``, waits ``TRK_OSC.WAIT``
@@ -898,7 +907,8 @@ with ``MRR_SLOT`` 1, read as in "Mode-register reads". The count is taken to
 stand for the drift at the middle of the wait, and ``age`` is the number of
 clocks from then to the end of the measurement (``WAIT / 2`` rounded down,
 plus the clocks from the start of the read range to the end of the
-measurement).
+measurement). The read range starts in the clock in which the wait ends, and
+the measurement ends one or two clocks after its last read is compared.
 
 For every (rank, group) the loop keeps the last accepted count ``Y`` and a
 rate ``V`` in units of ``2^-20`` count per clock. The baseline measurement
@@ -1050,36 +1060,43 @@ Timeout, abort and cleanup
 
 Each step counts clocks from its first cycle ``S``. In cycle
 ``S + STEP_TIMEOUT`` (a bound of 0 acts as 1) the step ends with status
-``TIMEOUT``, ``IRQ_STATUS.TIMEOUT`` and ``STEP_STATUS`` are set, and cleanup
-starts. ``CTRL.ABORT`` does the same with status ``ABORTED`` one cycle after
-the write, and wins when both fall in one cycle. An abort between steps ends
-the program with ``IRQ_STATUS.ABORTED`` and no step status. Abort is ignored
-while idle, during cleanup and while tracking. A step of an unknown type ends
-at once with ``STEP_FAIL``.
+``TIMEOUT``, ``IRQ_STATUS.TIMEOUT`` and ``STEP_STATUS`` are set, ``FAIL_INFO``
+names the step with item 0, and cleanup starts. ``CTRL.ABORT`` does the same
+with status ``ABORTED`` one cycle after the write, and wins when both fall in
+one cycle. A command presented in the clock in which a step ends may be the
+step's last or cleanup's first. An abort between steps ends the program with
+``IRQ_STATUS.ABORTED`` and no step status. An abort in the clocks between a
+step's last command or window and the next step's first command may end either
+step or fall between them. Abort is ignored while idle, during cleanup and
+while tracking. A step of an unknown type ends at once with ``STEP_FAIL``, and
+``FAIL_INFO`` names its type with item 0.
 
 Cleanup withdraws a window request that has not been acknowledged (or finishes
 the application cycle in progress), stops issuing after the command already
 presented is accepted, waits until every read has been compared, closes a row
-that the step opened, runs the step's exit range, and writes the swept codes
-back to their values at the step's start as a pending update, applied at the
-next window. An exit range that was stopped part way is run again from its
-first entry, and one that has run to its end is not run again. The program
+that the step opened with a PRE of its bank, runs the step's exit range, and
+writes the swept codes back to their values at the step's start as a pending
+update, applied at the next window. An exit range that was stopped part way is
+run again from its first entry, and one that has run to its end is not run
+again. A range has run to its end once its last command has been accepted (or,
+when its last entry is a ``WAIT``, once that wait has run out). The program
 then stops and ``STATUS.BUSY`` falls.
 
-The write-back applies only while the step's body runs. The body of a
-leveling, gate, read-eye or write-eye step ends in the clock in which the step
-reports its status, which follows the shadow writes of its final codes (and,
-for an eye step, the writes of its result and eye-map words) and comes before
-the request of the window that applies those codes. A step that ends with
-``ABORTED`` or ``TIMEOUT`` in that clock or later keeps its final codes and
-its results. The window of the final codes is ended as described above, so
-the codes that it has applied stay and the others stay pending until the next
-window, and cleanup runs the exit range by the rule above. An abort or a
-timeout during the write eye's oscillator measurement lets that measurement
-run to its end, and the rank keeps the baseline it gives. The latency step
-writes the read codes back to their values at its start as the last part of
-its body, and cleanup repeats that write-back if it has not completed, so its
-read codes always return to those values.
+The write-back applies only while the step's body runs. The body of a leveling,
+gate, read-eye or write-eye step ends in the clock in which the step reports
+its status, which follows the shadow writes of its final codes (and, for an eye
+step, the writes of its result and eye-map words) and comes before the request
+of the window that applies those codes. A stop between the step's last compare
+and the request of the window of its final codes may find the body running or
+ended. A step that ends with ``ABORTED`` or ``TIMEOUT`` in that clock or later
+keeps its final codes and its results. The window of the final codes is ended
+as described above, so the codes that it has applied stay and the others stay
+pending until the next window, and cleanup runs the exit range by the rule
+above. An abort or a timeout during the write eye's oscillator measurement lets
+that measurement run to its end, and the rank keeps the baseline it gives. The
+latency step writes the read codes back to their values at its start as the
+last part of its body, and cleanup repeats that write-back if it has not
+completed, so its read codes always return to those values.
 
 The PRE that closes a row left open by a stopped job keeps the spacing of the
 command table, because firmware uses ``WAIT`` for DRAM timing that the
@@ -1154,6 +1171,8 @@ Access rules
 * Fields without a stated reset value reset to 0, except ``LANE.PRBS_SEED``
   (0x7FFF) and ``CTRL.RANK_EN`` (every present rank).
 * ``START`` clears ``STEP_STATUS``, ``GROUP_FAIL`` and ``STATUS.LAST_STATUS``.
+  ``LAST_STATUS`` holds the status of the last step that reported one, and an
+  abort between steps leaves it unchanged.
 * Every field of a table or program word reads back as written, whatever its
   type. Bits outside the fields read 0. Code-window bits above the code's width
   are ignored.
@@ -1171,8 +1190,11 @@ Address      Name                   Type  Fields
                                           reads 0), [2] APPLY (W1, reads 0),
                                           [3] TRK_EN, [4] SETTLE_EN,
                                           [11:8] RANK_EN
-0x000C       ``STATUS``             RO    [0] BUSY, [1] TRACKING, [2] DIRTY,
-                                          [3] WINDOW, [4] STUCK, [10:8] PROG_IDX,
+0x000C       ``STATUS``             RO    [0] BUSY, [1] TRACKING, [2] DIRTY (a
+                                          shadow code differs from its active
+                                          code or a shadow write is on its
+                                          way), [3] WINDOW (``phyupd_req``),
+                                          [4] STUCK, [10:8] PROG_IDX,
                                           [13:12] RANK, [19:16] STEP,
                                           [22:20] LAST_STATUS
 0x0010       ``IRQ_STATUS``         W1C   [0] PROG_DONE, [1] ITEM_FAIL,
@@ -1180,7 +1202,10 @@ Address      Name                   Type  Fields
                                           [4] ABORTED, [5] STUCK, [6] ACK_DROP,
                                           [7] CLAMP, [8] APPLY_DONE
 0x0014       ``IRQ_ENABLE``         RW    same bits as ``IRQ_STATUS``
-0x001C       ``FAIL_INFO``          RO    last failed item: [7:0] group, or the
+0x001C       ``FAIL_INFO``          RO    last failed item, the highest-numbered
+                                          group when several fail in one step
+                                          (a failed lane is not reported
+                                          here): [7:0] group, or the
                                           number of arrived lanes of a failed
                                           latency step, [8] is group,
                                           [11:10] rank, [15:12] step
@@ -1196,7 +1221,8 @@ Address      Name                   Type  Fields
 0x0038       ``RDPAT``              RW    [7:0] SEED0, [15:8] SEED1
 0x003C       ``TRAIN_ROW``          RW    [17:0] ROW, [28:24] BANK
 0x0040       ``TRAIN_COL``          RW    [10:0] COL
-0x0044       ``LVL_CFG``            RW    [5:0] FB_DELAY, [11:8] STROBES,
+0x0044       ``LVL_CFG``            RW    [5:0] FB_DELAY (1 to 63),
+                                          [11:8] STROBES,
                                           [15:12] STABLE (reset 4)
 0x0048       ``GATE_CFG``           RW    [3:0] READS, [9:4] PAT_LEN,
                                           [15:12] PRE_BEATS, [23:16] FRACTION,
@@ -1252,7 +1278,7 @@ Address      Name                   Type  Fields
 
 Step types: 0 ``END``, 1 ``TABLE``, 2 ``LATENCY``, 3 ``WLVL``, 4 ``GATE``,
 5 ``READ_EYE``, 6 ``WRITE_EYE``. Step status: 0 none, 1 ``OK``,
-2 ``ITEM_FAIL``, 3 ``STEP_FAIL``, 4 ``TIMEOUT``, 5 ``ABORTED``, 6 ``STUCK``.
+2 ``ITEM_FAIL``, 3 ``STEP_FAIL``, 4 ``TIMEOUT``, 5 ``ABORTED``.
 Table types: 0 ``ACT``, 1 ``RD``, 2 ``WR``, 3 ``PRE``, 4 ``MRW``, 5 ``MRR``,
 7 ``WAIT``.
 
@@ -1260,15 +1286,15 @@ Result and eye-map words
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A ``RESULT`` word holds [8:0] LEFT, [17:9] RIGHT, [26:18] CENTRE and
-[29:27] STATUS (0 not trained, 1 centred, 2 failed). A centre lies between
-its lane's edges, which are codes of the sweep, so it is never outside the
-code range. Codes that tracking carries past the range are reported by
-``IRQ_STATUS.CLAMP`` and leave the result words unchanged. An ``EYE_MAP``
-word holds [8:0] the narrowest width in fine steps (0 when closed),
-[12:9] the number of live lanes and [15] VALID. Words that no step has written
-since reset, or since a ``START`` whose ``RANK_EN`` included their rank, read
-0. Both memories are readable at any time, including while
-tracking runs and while later ranks train.
+[29:27] STATUS (0 not trained, 1 centred, 2 failed). A failed lane's word reads
+LEFT, RIGHT and CENTRE as 0. A centre lies between its lane's edges, which are codes
+of the sweep, so it is never outside the code range. Codes that tracking
+carries past the range are reported by ``IRQ_STATUS.CLAMP`` and leave the
+result words unchanged. An ``EYE_MAP`` word holds [8:0] the narrowest width in
+fine steps (0 when closed), [12:9] the number of live lanes and [15] VALID.
+Words that no step has written since reset, or since a ``START`` whose
+``RANK_EN`` included their rank, read 0. Both memories are readable at any
+time, including while tracking runs and while later ranks train.
 
 Code window
 ~~~~~~~~~~~

@@ -312,8 +312,7 @@ enum gly_step_status {
   GLY_SST_ITEM_FAIL = 2,
   GLY_SST_STEP_FAIL = 3,
   GLY_SST_TIMEOUT = 4,
-  GLY_SST_ABORTED = 5,
-  GLY_SST_STUCK = 6
+  GLY_SST_ABORTED = 5
 };
 
 enum gly_table_cmd {
