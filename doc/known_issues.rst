@@ -11,55 +11,105 @@ the test, and reports the failure without failing the run.
 Failing tests
 -------------
 
+A bullet gives the test's name in literal text, the words "fails on" and one
+or more message stems in literal text, separated by commas or "and". The
+test target counts a listed test as a known failure only when all of these
+hold:
+
+* its log holds the test's own end line ``TEST <name> FAILED (<n> errors)``,
+* the log holds ``<n>`` error lines of the testbench, so that none was left
+  unprinted,
+* every ``ERROR`` line of the log, with its clock removed, contains one of the
+  stems as a fixed string.
+
+A watchdog time-out, a bound checker error, a command stream error, a
+simulator error, a crash or a missing log fails the run whatever the bullet
+says, and so does any line that no stem matches. Unit testbenches are not
+listed, because their logs share no end line, so a failing unit testbench
+fails the run.
+
 Figures are those of one run of each test on the current design. The
 tracking figures move by a fraction of a step with the timing of a run,
 and the same design met or missed the tracking target (``track_target``) in
 runs whose register writes differed by two.
 
-* ``track_ramp_handoff`` fails: of the four ramps that start at hand-off,
-  200, 2,000, 4,000 and 7,800 clocks after a grant slot, the worst read
-  errors are 3.01, 3.45, 4.06 and 4.00 steps (14, 5, 74 and 1 lanes over).
-  A ramp that turns against the previous case's direction finds the rate
-  that the restart kept with the wrong sign, and settle's rounds without
-  rate learning are too few to turn it.
-* ``track_ramp_handoff_mirror`` fails: the same ramps with the directions
-  swapped reach 3.01, 3.45, 3.06 and 4.00 steps (10, 4, 56 and 15 lanes
-  over).
-* ``track_ramp_late`` fails: ramps that start after 100,000 quiet clocks of
+* ``track_ramp_handoff`` fails on ``read error``, ``at its first full window``
+  and ``no tracking window to check ages at``. Of the four ramps that start
+  at hand-off, 200, 2,000, 4,000 and 7,800 clocks after a grant slot, the
+  worst read errors are 3.01, 3.45, 4.06 and 4.00 steps (14, 5, 74 and 1
+  lanes over). A ramp that turns against the previous case's direction finds
+  the rate that the restart kept with the wrong sign, and settle's rounds
+  without rate learning are too few to turn it. The same lag fails the
+  frozen-offset check, which allows a read code to sit at most one step
+  behind the centre at its first full window (1.01 to 2.06 steps here). The
+  age check of the first ramp is judged straight after training, before any
+  tracking window, which is a defect of the test and not of the design.
+* ``track_ramp_handoff_mirror`` fails on ``read error``,
+  ``at its first full window``, ``toward a target`` and
+  ``no tracking window to check ages at``. The same ramps with the
+  directions swapped reach 3.01, 3.45, 3.06 and 4.00 steps (10, 4, 56 and 15
+  lanes over), with first-window offsets of 1.01 to 2.01 steps behind. In
+  the first ramp one read code moved one step in a window whose centre, led
+  by a grant interval, lay 3.00 steps away, where the test expects the full
+  two. A code moves toward the design's own target by up to two steps, so
+  that target lay one step from the code, short of the led centre by the
+  lag that gives the read error. The age check fails as in
+  ``track_ramp_handoff``.
+* ``track_ramp_late`` fails on ``read error``, ``at its first full window``
+  and ``toward a target``. Ramps that start after 100,000 quiet clocks of
   tracking reach 3.00, 3.45, 3.05 and 3.00 steps of read error at the four
-  phases (10, 3, 34 and 15 lanes over). The read loop's budget of the first saturated window closes on
-  average (0.74 step in the design description) but not for every lane.
-* ``track_ramp_late_mirror`` fails: the same ramps with the directions
-  swapped reach 3.00, 2.45, 3.05 and 4.00 steps (14, 0, 26 and 27 lanes
-  over).
-* ``track_traffic_mix`` fails: with 80 % of the controller's reads on rank 0
+  phases (10, 3, 34 and 15 lanes over), with first-window offsets of 1.01 to
+  1.46 steps behind. The read loop's budget of the first saturated window
+  closes on average (0.74 step in the design description) but not for every
+  lane. One read code of the third ramp moved one step toward a centre 3.05
+  steps away, for the same reason.
+* ``track_ramp_late_mirror`` fails on ``read error``,
+  ``at its first full window`` and ``toward a target``. The same ramps with
+  the directions swapped reach 3.00, 2.45, 3.05 and 4.00 steps (14, 0, 26
+  and 27 lanes over), with first-window offsets of 1.01 to 2.01 steps behind,
+  and one read code of the third ramp moved one step toward a centre 3.05
+  steps away.
+* ``track_traffic_mix`` fails on ``read error``, ``at its first full window``
+  and ``of the quiet samples``. With 80 % of the controller's reads on rank 0
   and 20 % on rank 1 the worst read error under the ramp is 3.50 steps (2
-  lanes of rank 1).
-* ``track_restart_slow`` fails before its stop: under the ramp the worst
-  read error before the stop is 3.50 steps (rank 1). The restart itself
-  converges with grants every 8,000 clocks: settle hands over after 146,017
-  clocks and the worst errors after it are 2.50 steps read and 1.50 write,
-  with no lane over. In a run whose setup had a read and a write of
-  ``TRK_LOOP`` more, the test passed.
-* ``track_stop`` fails after its restart: on the channel with one step of
-  jitter rank 1 lanes 4 to 7 reach a read error of 3.05 steps (write 1.06).
-  Before the stop the worst error is 2.55 steps, no lane moves while
-  tracking is stopped, and after the first window of the restart the codes
-  are within 0.98 step read and 1.02 write of the centre ``LEAD`` clocks
-  ahead. Rank 1 group 1 keeps over the stop a rate 3.5 % above the ramp
-  (4,342 against 4,194 in units of 2^-24 step per clock), which the restart
-  keeps as specified. Its windows then leave its codes 2.86 to 3.05 steps
-  ahead of the centre, still more than one step ahead just before the next
-  window, so every innovation of the group is dropped by the one-sided rule
-  for saturated collections and the rate stays wrong for about 67,000
+  lanes of rank 1, 1.51 steps behind at their first full window). Before the
+  ramp, 17.9 % of rank 0's and 34.5 % of rank 1's samples have a read code
+  more than half a step off its centre, against a limit of 10 %. The limit
+  assumes that each centre lies on a code. With centres spread over the step,
+  a quarter step of phase noise leaves about 20 % of samples more than half a
+  step off (by reasoning, not measured), so the check fails on rank 0 by a
+  defect of the test. Rank 1 has about a fifth of rank 0's votes (112
+  against 504 per lane per 1,000 clocks), and whether its higher share is a
+  weakness of the loop cannot be told from this check until its limit is
+  mended.
+* ``track_restart_slow`` fails on ``read error`` and
+  ``at its first full window`` before its stop. Under the ramp the worst read
+  error before the stop is 3.50 steps (4 lanes of rank 1, 1.51 steps behind
+  at their first full window). The restart itself converges with grants
+  every 8,000 clocks: settle hands over after 146,017 clocks and the worst
+  errors after it are 2.50 steps read and 1.50 write, with no lane over. In
+  a run whose setup had a read and a write of ``TRK_LOOP`` more, the test
+  passed.
+* ``track_stop`` fails on ``read error`` after its restart. On the channel
+  with one step of jitter rank 1 lanes 4 to 7 reach a read error of 3.05
+  steps (write 1.06). Before the stop the worst error is 2.55 steps, no lane
+  moves while tracking is stopped, and after the first window of the restart
+  the codes are within 0.98 step read and 1.02 write of the centre ``LEAD``
+  clocks ahead. Rank 1 group 1 keeps over the stop a rate 3.5 % above the
+  ramp (4,342 against 4,194 in units of 2^-24 step per clock), which the
+  restart keeps as specified. Its windows then leave its codes 2.86 to 3.05
+  steps ahead of the centre, still more than one step ahead just before the
+  next window, so every innovation of the group is dropped by the one-sided
+  rule for saturated collections and the rate stays wrong for about 67,000
   clocks while the phase drifts 0.4 step ahead.
-* ``abort_track`` fails after its restart: on the channel with one step of
-  jitter rank 1 lane 5 reaches a read error of 3.36 steps at clock 236,900,
-  for the same reason as ``track_stop`` (the same group and kept rate). Its
-  phase is 0.25 step ahead at hand-off, so its code lands one step above its
-  neighbours until the group is pulled in at clock 243,095. Before the
-  restart the worst errors are 2.52 steps read and write, and the abort into
-  a pending and into an open tracking window is ignored as specified.
+* ``abort_track`` fails on ``read error`` after its restart. On the channel
+  with one step of jitter rank 1 lane 5 reaches a read error of 3.36 steps
+  at clock 236,900, for the same reason as ``track_stop`` (the same group and
+  kept rate). Its phase is 0.25 step ahead at hand-off, so its code lands one
+  step above its neighbours until the group is pulled in at clock 243,095.
+  Before the restart the worst errors are 2.52 steps read and write, and the
+  abort into a pending and into an open tracking window is ignored as
+  specified.
 
 
 Features not built
