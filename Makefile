@@ -29,10 +29,10 @@ CXX_OPT ?= OPT_FAST=-O2
 LINT_FLAGS := --lint-only -Wall rtl/lint_waivers.vlt
 COV_FLAGS := -F dv/coverage/coverage.f
 
-# tests run at the default size; a test that is listed as a known failure
-# in doc/known_issues.rst runs but does not fail the target
+# tests run at the default size; a test listed in doc/known_issues.rst does
+# not fail the target when it fails on the messages of its bullet alone
 TESTS := $(shell sed -e 's/\#.*//' dv/tests/test_list.txt)
-KNOWN_FAIL := $(shell grep -oP '^\* ``\K[a-z0-9_]+(?=`` fails)' doc/known_issues.rst)
+KNOWN_FAIL := $(shell python3 scripts/known_fail.py)
 
 # parameter corners of the tested range: name and -G overrides
 CORNERS := small large wide fine5 fine7 proof
@@ -86,13 +86,11 @@ unit:
 	@mkdir -p $(BUILD)
 	@printf '%s\n' $(UNITS) | xargs -P $(UNIT_PARALLEL) -I{} sh -c \
 	  '$(MAKE) -s --no-print-directory unit-{} > $(BUILD)/unit-{}.log 2>&1 && echo pass > $(BUILD)/unit-{}.rc || echo fail > $(BUILD)/unit-{}.rc'
-	@pass=0; fail=0; known=0; \
+	@pass=0; fail=0; \
 	for u in $(UNITS); do \
 	  if grep -q pass $(BUILD)/unit-$$u.rc; then pass=$$((pass+1)); echo "PASS unit $$u"; \
-	  elif echo " $(KNOWN_FAIL) " | grep -q " unit_$$u "; then known=$$((known+1)); echo "KNOWN-FAIL unit $$u"; \
 	  else fail=$$((fail+1)); echo "FAIL unit $$u"; tail -5 $(BUILD)/unit-$$u.log; fi; \
 	done; \
-	echo "known unit failures, run and listed in doc/known_issues.rst: $$known"; \
 	echo "unit: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
@@ -185,8 +183,10 @@ test:
 	@cat $(BUILD)/unit.log
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS) $(CORNER_TESTS); do \
-	  if grep -q "^TEST $$t PASSED" $(BUILD)/test/$$t.log; then pass=$$((pass+1)); echo "PASS $$t"; \
-	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then known=$$((known+1)); echo "KNOWN-FAIL $$t"; \
+	  if grep -qs "^TEST $$t PASSED" $(BUILD)/test/$$t.log; then pass=$$((pass+1)); echo "PASS $$t"; \
+	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
+	    if python3 scripts/known_fail.py $$t $(BUILD)/test/$$t.log; then known=$$((known+1)); echo "KNOWN-FAIL $$t"; \
+	    else fail=$$((fail+1)); echo "FAIL $$t"; fi; \
 	  else fail=$$((fail+1)); echo "FAIL $$t"; tail -5 $(BUILD)/test/$$t.log; fi; \
 	done; \
 	upass=$$(sed -n 's/^unit: \([0-9]*\) passed, \([0-9]*\) failed/\1/p' $(BUILD)/unit.log); \

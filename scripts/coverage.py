@@ -7,6 +7,8 @@ import subprocess
 import sys
 from collections import defaultdict
 
+from known_fail import listed, unwaived
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions.tsv")
 TEST_PLAN = os.path.join(ROOT, "doc", "test_plan.rst")
@@ -125,7 +127,9 @@ def main():
     build = os.path.abspath(options.build)
     tests = options.tests.split()
     units = options.units.split()
-    known = set(options.known.split())
+    bullets = listed()
+    known = {name for name in options.known.split()
+             if not unwaived(name, os.path.join(build, "test", name + ".log"), bullets.get(name, []))}
     report = os.path.join(build, "coverage")
     os.makedirs(report, exist_ok=True)
 
@@ -243,8 +247,9 @@ def main():
     # cover points of the test plan, reached in each test that must reach them
     print("")
     cover_lines = []
-    # a test listed as failing already fails on its own checks, so an
-    # every-test cover point is not asked of it; it is named in the report
+    # A listed test that failed on the messages of its bullet alone is not asked
+    # for an every-test cover point and is named in the report. A listed test
+    # that passed, or failed on anything else, is asked like any other.
     for point, label, _, needed in read_cover_points():
         label = label.strip("`")
         names = [name for name in tests if name not in known] if needed == "every test" \
