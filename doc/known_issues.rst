@@ -4,9 +4,8 @@ Known issues
 This list holds every test that runs and fails, every target of the
 requirements that is not met (with its best measured figure), every feature
 that is not built yet, and every weakness found by reasoning or by a probe.
-A failing test is listed as a bullet that starts with its name in literal
-text followed by the word fails. The test target reads these bullets, runs
-the test, and reports the failure without failing the run.
+A failing test is listed under "Failing tests" with the messages it fails
+on, and any other failure of that test fails the run.
 
 Failing tests
 -------------
