@@ -119,7 +119,6 @@ module gly_lvl
   logic [GROUPS-1:0] found;
   logic [GROUPS-1:0][RE_W-1:0] edge_code;
   logic [GROUPS-1:0][1:0] gate_clean;
-  logic [GROUPS-1:0] clean_zero;
   logic [GROUPS-1:0] dqs_valid;
   logic [GROUPS-1:0] dqs_bit;
 
@@ -318,7 +317,7 @@ module gly_lvl
                   end
                 end
                 PH_BEAT: begin
-                  if (!half && |(live & ~clean_zero)) begin
+                  if (!half) begin
                     half <= 1'b1;
                     op   <= OP_BEAT;
                   end else if (|starting) begin
@@ -450,7 +449,6 @@ module gly_lvl
       centre <= clip(centre_raw, limit);
     end
 
-    assign clean_zero[g] = gate_clean[g][0];
     assign starting[g] = live[g] && (gate ? (gate_clean[g] != '0) : (hits != '0));
     assign more[g] = in_window[g] && (target[g] != high);
 

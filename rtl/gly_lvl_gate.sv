@@ -33,6 +33,7 @@ module gly_lvl_gate
 
   logic [WINDOW-1:0] first_window;
   logic [WINDOW-1:0] agree;
+  logic agree_below;
   logic loaded;
   logic found;
   logic mismatch;
@@ -41,6 +42,7 @@ module gly_lvl_gate
   logic [RE_COARSE_W:0] beat;
   logic [OFFSET_W-1:0] sample_beat;
   logic sample_inside;
+  logic half_lower;
   logic use_zero;
   logic [SUM_W-1:0] beat_sum;
 
@@ -62,6 +64,12 @@ module gly_lvl_gate
   assign mismatch = |((first_window ^ pattern) & pattern_mask);
   assign hit = search_usable && loaded && !found && !mismatch;
 
+  // every read must also agree with the first below the offset
+  always_ff @(posedge clk) begin
+    if (beat_read && !loaded) agree_below <= 1'b1;
+    else if (search_step) agree_below <= agree_below && agree[0];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || step_clear) begin
       clean  <= '0;
@@ -75,7 +83,7 @@ module gly_lvl_gate
       loaded <= 1'b1;
     end else if (search_step && hit) begin
       found <= 1'b1;
-      clean[half] <= (agree & pattern_mask) == pattern_mask;
+      clean[half] <= agree_below && ((agree & pattern_mask) == pattern_mask);
     end
   end
 
@@ -83,8 +91,9 @@ module gly_lvl_gate
     if (search_step && hit) offset[half] <= search_offset;
   end
 
-  // expected rising edge, centred on the chosen phase
-  assign use_zero = clean[0];
+  // expected rising edge, centred on the clean phase with the lower centre
+  assign half_lower = clean[1] && (offset[1] < offset[0]);
+  assign use_zero = clean[0] && !half_lower;
   assign beat_sum = SUM_W'(base) + SUM_W'(use_zero ? offset[0] : offset[1]) + SUM_W'(rise);
 
   assign centre = SPAN_W'({beat_sum, FINE_W'(0)}) - (use_zero ? SPAN_W'(HALF) : '0);

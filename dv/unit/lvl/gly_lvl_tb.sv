@@ -527,13 +527,16 @@ module gly_lvl_tb
           error($sformatf("group %0d leveled at %0d, true %0d", g, got, chan.leveled(g)));
         end
       end
+      // the code lies within the jitter of the true edge, rounded up to whole steps
       if (!all_fail && step_gate && !chan.dqs_missing[g]) begin
         int truth;
-        truth = chan.gate_edge(g, reference.base) - fraction;
+        int distance;
+        truth = chan.gate_edge(g, reference.base) - fraction * chan.grain;
         if (truth < 0) truth = 0;
+        distance = got * chan.grain - truth;
         if (!reference.ok[g]) error($sformatf("healthy group %0d failed the gate", g));
-        else if (got - truth > chan.jitter || truth - got > chan.jitter) begin
-          error($sformatf("group %0d gate at %0d, true %0d", g, got, truth));
+        else if (distance > chan.jitter + chan.grain - 1 || -distance > chan.jitter) begin
+          error($sformatf("group %0d gate at %0d, true %0.2f", g, got, real'(truth) / chan.grain));
         end
       end
       if ((!step_gate && (chan.fb_kind[g] == FB_NONE || chan.fb_kind[g] == FB_STUCK)) ||
@@ -628,6 +631,7 @@ module gly_lvl_tb
     T_GATE_LATE,
     T_GATE_TRAILING,
     T_GATE_SHORT,
+    T_GATE_TOGGLE,
     T_ABORT,
     T_ABORT_LATE,
     T_RESET,
@@ -794,13 +798,20 @@ module gly_lvl_tb
         plan_rank = RANKS - 1;
       end
 
+      // A glitch that comes and goes spoils the phase that samples it, so the
+      // DQS edges lie away from both phases and the other phase stays clean.
       T_GATE_GLITCH: begin
+        int margin;
         begin_test("gate_glitch");
         chan.jitter = 2;
         chan.shift = rng.range(3, 10);
         chan.glitch_offset = rng.range(1, 3);
-        spread_dqs(4);
-        for (int g = 0; g < GROUPS; g++) chan.glitch[g] = g % 3 != 2;
+        margin = chan.jitter + 2;
+        for (int g = 0; g < GROUPS; g++) begin
+          chan.dqs_offset[g] = rng.range(margin, UI / 2 - margin) + (rng.chance(50) ? UI / 2 : 0);
+          chan.glitch[g] = g % 3 != 2;
+          chan.glitch_steady[g] = g % 3 == 1;
+        end
         chan.glitch_chance = 50;
         chan.dqs_missing[2] = 1;
         backpressure = 1;
@@ -876,6 +887,24 @@ module gly_lvl_tb
         pattern_length = 2;
         spread_dqs(UI / 2);
         plan_gate = 1;
+      end
+
+      // DDR5's 1 tCK preamble with every phase-0 sample near a DQS edge, where
+      // noise can move the first read's lowest match by whole periods
+      T_GATE_TOGGLE: begin
+        begin_test($sformatf("gate_toggle_reads%0d_%0d", (round < 4) ? 2 : 1, round));
+        reads = (round < 4) ? 2 : 1;
+        chan.pre_beats = 2;
+        chan.pre_pattern = 16'b01;
+        chan.grain = 100;
+        chan.sample_jitter = 1;
+        chan.jitter = 250;
+        for (int g = 0; g < GROUPS; g++) chan.dqs_offset[g] = rng.range(97 * UI, 99 * UI);
+        pattern_length = 8;
+        fraction = UI / 4;
+        stable = (FINE_W > 4) ? 5 : 4;
+        plan_gate = 1;
+        plan_rank = RANKS - 1;
       end
 
       T_ABORT: begin
@@ -1002,6 +1031,7 @@ module gly_lvl_tb
     add(T_GATE_LATE, 0);
     add(T_GATE_TRAILING, 0);
     add(T_GATE_SHORT, 0);
+    for (int round = 0; round < 8; round++) add(T_GATE_TOGGLE, round);
     for (int round = 0; round < 8; round++) add(T_ABORT, round);
     add(T_ABORT_LATE, 0);
     add(T_RESET, 0);

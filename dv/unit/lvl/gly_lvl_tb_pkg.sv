@@ -69,11 +69,14 @@ package gly_lvl_tb_pkg;
     int dqs_offset[];
     bit dqs_missing[];
     bit glitch[];
+    bit glitch_steady[];
     bit trailing;
     int glitch_chance;
     int glitch_offset;
     int glitch_width;
     int jitter;
+    int grain;
+    bit sample_jitter;
     int pre_beats;
     bit [15:0] pre_pattern;
 
@@ -90,6 +93,7 @@ package gly_lvl_tb_pkg;
       dqs_offset = new[groups];
       dqs_missing = new[groups];
       glitch = new[groups];
+      glitch_steady = new[groups];
       fb_noise = 2;
       shift = 0;
       trailing = 0;
@@ -97,6 +101,8 @@ package gly_lvl_tb_pkg;
       glitch_offset = 3;
       glitch_width = ui / 2;
       jitter = 0;
+      grain = 1;
+      sample_jitter = 0;
       pre_beats = 4;
       pre_pattern = 16'b0100;
       for (int g = 0; g < groups; g++) begin
@@ -105,6 +111,7 @@ package gly_lvl_tb_pkg;
         dqs_offset[g] = 0;
         dqs_missing[g] = 0;
         glitch[g] = 0;
+        glitch_steady[g] = 0;
       end
     endfunction
 
@@ -152,22 +159,26 @@ package gly_lvl_tb_pkg;
       return pattern;
     endfunction
 
-    // the preamble starts shift beats after the window's first beat
+    // The preamble starts shift beats after the window's first beat. DQS offset
+    // and jitter are counted in grains, grain of them to a fine step.
     function bit [31:0] dqs_window(int g, int re_code);
       bit [31:0] window;
       int phase;
       int origin;
+      int noise;
       int position;
       int index;
       bit glitch_now;
       window = '0;
       if (dqs_missing[g]) return window;
-      glitch_now = glitch[g] && rng.chance(glitch_chance);
+      glitch_now = glitch[g] && (glitch_steady[g] || rng.chance(glitch_chance));
       phase = floor_mod(re_code, ui);
-      origin = shift * ui + dqs_offset[g] + rng.range(-jitter, jitter);
+      origin = shift * ui * grain + dqs_offset[g];
+      noise = rng.range(-jitter, jitter);
       for (int b = 0; b < 32; b++) begin
-        position = b * ui + phase - origin;
-        index = floor_div(position, ui);
+        if (sample_jitter) noise = rng.range(-jitter, jitter);
+        position = (b * ui + phase) * grain - origin - noise;
+        index = floor_div(position, ui * grain);
         if (position >= 0 && index < pre_beats) begin
           window[b] = pre_pattern[index];
         end else if (index >= pre_beats && index < pre_beats + 16) begin
@@ -175,17 +186,17 @@ package gly_lvl_tb_pkg;
         end else if (trailing && index >= pre_beats + 16 && index < pre_beats + 32) begin
           // the toggles of a back-to-back read one clock later
           window[b] = ((index - pre_beats - 16) % 2) == 0;
-        end else if (glitch_now && position >= -glitch_offset * ui &&
-                     position < -glitch_offset * ui + glitch_width) begin
+        end else if (glitch_now && position >= -glitch_offset * ui * grain &&
+                     position < (-glitch_offset * ui + glitch_width) * grain) begin
           window[b] = 1'b1;
         end
       end
       return window;
     endfunction
 
-    // receive-enable code of the preamble's rising edge for window base beat base
+    // receive-enable code of the preamble's rising edge for window base beat base, in grains
     function int gate_edge(int g, int base);
-      return (base + shift + first_rise()) * ui + dqs_offset[g];
+      return (base + shift + first_rise()) * ui * grain + dqs_offset[g];
     endfunction
   endclass
 
@@ -296,9 +307,8 @@ package gly_lvl_tb_pkg;
       return -1;
     endfunction
 
-    function bit match_at(bit [31:0] window, int o);
-      for (int i = 0; i < pattern_length; i++)
-      if (o + i > 31 || window[o+i] != pattern[i]) return 0;
+    function bit same_below(bit [31:0] window, bit [31:0] first, int length);
+      for (int i = 0; i < length && i < 32; i++) if (window[i] != first[i]) return 0;
       return 1;
     endfunction
 
@@ -311,9 +321,12 @@ package gly_lvl_tb_pkg;
       for (int g = 0; g < groups; g++) begin
         int middle;
         if (gate) begin
+          int expected[2];
+          for (int p = 0; p < 2; p++)
+          expected[p] = (base + offset[g][p] + rise()) * ui + p * ui / 2 - ui / 2;
           live[g] = live[g] && (clean[g][0] || clean[g][1]);
-          if (clean[g][0]) middle = (base + offset[g][0] + rise()) * ui - ui / 2;
-          else middle = (base + offset[g][1] + rise()) * ui;
+          if (clean[g][0] && (!clean[g][1] || expected[0] <= expected[1])) middle = expected[0];
+          else middle = expected[1];
         end else begin
           int best_length;
           int best_sum;
@@ -451,19 +464,17 @@ package gly_lvl_tb_pkg;
     function void take_reads(window_set_t windows[$]);
       case (stage)
         R_BEAT: begin
-          bit again;
-          again = 0;
           for (int g = 0; g < groups; g++) begin
             int first;
             bit same;
             first = (windows.size() > 0) ? match_offset(windows[0][g]) : -1;
             same  = first >= 0;
-            foreach (windows[r]) if (same && !match_at(windows[r][g], first)) same = 0;
+            foreach (windows[r])
+            if (same && !same_below(windows[r][g], windows[0][g], first + pattern_length)) same = 0;
             clean[g][half]  = same;
             offset[g][half] = first;
-            if (half == 0 && !same) again = 1;
           end
-          if (again) begin
+          if (half == 0) begin
             half = 1;
             foreach (code[g]) code[g] = base * ui + ui / 2;
           end else begin
