@@ -596,7 +596,7 @@ back and only the first of them is preceded by a preamble.
 =====  ====================  ======================================  ===============
 Phase  Positions             Receive-enable code of group g          Traffic
 =====  ====================  ======================================  ===============
-beat   1 or 2                ``B * 2^FINE_W + p``, with ``p`` 0 and  ``READS`` reads
+beat   2                     ``B * 2^FINE_W + p``, with ``p`` 0 and  ``READS`` reads
                              then ``2^(FINE_W-1)``
 fine   at most               one step up its window per position     ``READS`` reads
        ``2^(FINE_W+1) + 1``
@@ -610,17 +610,24 @@ at offset ``o`` when its bits ``o`` to ``o + PAT_LEN - 1`` equal ``P`` bit for
 bit. The offset of a group at a position is the lowest ``o`` from 0 to
 ``32 - PAT_LEN`` at which the window of the position's first read matches.
 
-The beat search starts at fine phase ``p = 0``. A group is clean at a phase
-when it has an offset there and the window of every read of the position
-matches at that offset. A glitch before the preamble never produces a match,
-because the whole pattern must match, and a glitch that comes and goes
-between reads does not spoil a clean phase. If any group is not clean at
-phase 0, a second position runs at ``p = 2^(FINE_W-1)``. A group keeps phase 0
-when it is clean there, else the half-UI phase when it is clean there, and
-fails otherwise. With the kept phase ``p`` and its offset ``o``, the rising
-edge is expected within about half a UI of
+The beat search always runs both positions, fine phase ``p = 0`` first and
+then ``p = 2^(FINE_W-1)``. A group is clean at a phase when it has an offset
+``o`` there and the window of every read of the position equals the first
+read's window in bits 0 to ``o + PAT_LEN - 1``, so that every read has its
+lowest match at ``o``. A glitch before the preamble never produces a match,
+because the whole pattern must match, but a glitch that is not the same in
+every read spoils the phase. At a clean phase the rising edge is expected
+within about half a UI of
 
 ``x0 = (B + o + e0) * 2^FINE_W + p - 2^(FINE_W-1)``.
+
+A group keeps the clean phase with the lower ``x0``, phase 0 on a tie. It
+therefore takes the half-UI phase when that phase is clean and phase 0 is
+either not clean or has the larger offset. A group that is clean at neither
+phase fails. The lower ``x0`` is the right choice because noise at a phase
+near the DQS edges can only break the match of the true preamble. That moves
+the lowest match later, by one UI or by whole periods of a toggling pattern,
+while the phase half a UI away reads the preamble cleanly.
 
 In the fine search each group that passed sweeps from ``max(x0 - 2^FINE_W, 0)``
 to ``min(x0 + 2^FINE_W, 2^(RE_COARSE_W + FINE_W) - 1)`` as in the leveling
