@@ -76,7 +76,8 @@ module gly_trk
   logic [READS_W-1:0] reads_goal;
   logic [7:0] check_rounds;
   logic settle_ok;
-  logic fresh_rates;
+  logic initialised;
+  logic restart;
   logic handed;
   logic drained;
   logic [2:0] gap;
@@ -104,7 +105,6 @@ module gly_trk
   logic pi_start;
   logic pi_init;
   logic pi_rate_clear;
-  logic pi_keep;
   logic pi_rate_hold;
   logic pi_settle;
   logic pi_sum_clear;
@@ -214,7 +214,6 @@ module gly_trk
     pi_start = 1'b0;
     pi_init = 1'b0;
     pi_rate_clear = 1'b0;
-    pi_keep = !fresh_rates;
     pi_rate_hold = 1'b0;
     pi_settle = 1'b0;
     pi_sum_clear = 1'b0;
@@ -237,13 +236,13 @@ module gly_trk
           next_state = ST_INIT;
           pi_start = 1'b1;
           pi_init = 1'b1;
-          pi_rate_clear = fresh_rates;
+          pi_rate_clear = 1'b1;
         end else if (ctl.track) begin
           // tracking without settle starts the loop from the active codes
           next_state = ST_TRACK;
           pi_start = !handed;
           pi_init = !handed;
-          pi_rate_clear = !handed && fresh_rates;
+          pi_rate_clear = !handed;
         end
       end
 
@@ -370,6 +369,7 @@ module gly_trk
   end
 
   assign pi_stop  = state == ST_STOP;
+  assign restart  = pi_init && initialised;
   assign osc_stop = state == ST_STOP;
 
   always_ff @(posedge clk) begin
@@ -381,7 +381,7 @@ module gly_trk
       round <= '0;
       round_reads <= '0;
       settle_ok <= 1'b0;
-      fresh_rates <= 1'b1;
+      initialised <= 1'b0;
       handed <= 1'b0;
       drained <= 1'b0;
       gap <= '0;
@@ -406,9 +406,9 @@ module gly_trk
         round <= round + 8'd1;
       end
 
-      // rates start from zero after a program start, a restart keeps them
-      if (cfg.start) fresh_rates <= 1'b1;
-      else if (pi_init) fresh_rates <= 1'b0;
+      // an initialisation after an earlier one since the program start is a restart
+      if (cfg.start) initialised <= 1'b0;
+      else if (pi_init) initialised <= 1'b1;
 
       // the loop state that settle hands over
       if (settle_done) handed <= 1'b1;
@@ -682,7 +682,6 @@ module gly_trk
       .start(pi_start),
       .init(pi_init),
       .rate_clear(pi_rate_clear),
-      .keep(pi_keep),
       .rate_hold(pi_rate_hold),
       .settle(pi_settle),
       .sum_clear(pi_sum_clear),
@@ -735,6 +734,7 @@ module gly_trk
       .start_rank(osc_rank),
       .stop(osc_stop),
       .abort(abort_stop),
+      .restart(restart),
       .settle(osc_settle),
       .window_end(osc_window_end),
       .busy(osc_busy),

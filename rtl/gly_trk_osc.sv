@@ -18,6 +18,7 @@ module gly_trk_osc
     input  logic [RANK_W-1:0] start_rank,
     input  logic              stop,
     input  logic              abort,
+    input  logic              restart,
     input  logic              settle,
     input  logic              window_end,
     output logic              busy,
@@ -92,6 +93,17 @@ module gly_trk_osc
   // reads can retire two cycles after the job reports done
   localparam logic [1:0] LAG = 2'd2;
 
+  // rate gain shift for a gap of elapsed clocks, the power of two at or above
+  // the gap once that is longer than 2^shift
+  function automatic logic [4:0] gap_shift(logic [15:0] elapsed, logic [3:0] shift);
+    logic [4:0] result;
+    result = {1'b0, shift};
+    for (int s = 0; s < 16; s++) begin
+      if ((elapsed > (16'(1) << s)) && (5'(s + 1) > result)) result = 5'(s + 1);
+    end
+    return result;
+  endfunction
+
   typedef enum logic [2:0] {
     OSC_IDLE,
     OSC_START,
@@ -124,6 +136,7 @@ module gly_trk_osc
   logic [15:0] run_elapsed;
   logic [SPAN_W-1:0] run_span;
   logic run_hold;
+  logic [4:0] run_shift;
   logic [RANKS-1:0] tracked;
   logic run_tracked;
   logic [15:0] window_clocks;
@@ -321,7 +334,9 @@ module gly_trk_osc
   // The count stands for the middle of the wait, so its age at the end of the
   // measurement is half the wait plus the read range and the drain.
   // A count that follows its predecessor by 65535 clocks or more cannot give a
-  // rate, so it keeps the rate and only restarts the count difference.
+  // rate, so it keeps the rate and only restarts the count difference. A
+  // restart marks every rank that way, because drift during the stop is not
+  // the rate to follow.
   // A settle window applies a target in full, so a settle target leads by the
   // wait that the last window interval predicts, at most the tracking lead. Only
   // a rank whose rate comes from tracking takes a lead in settle, because the
@@ -343,6 +358,7 @@ module gly_trk_osc
       run_elapsed <= '0;
       run_span <= '0;
       run_hold <= 1'b0;
+      run_shift <= '0;
       tracked <= '0;
       window_clocks <= '0;
       window_interval <= '0;
@@ -361,7 +377,9 @@ module gly_trk_osc
       end
 
       for (int r = 0; r < RANKS; r++) begin
-        if (measured && (rank == RANK_W'(r))) begin
+        if (restart) begin
+          since[r] <= '1;
+        end else if (measured && (rank == RANK_W'(r))) begin
           since[r] <= '0;
         end else if (since[r] != '1) begin
           since[r] <= since[r] + 16'd1;
@@ -382,6 +400,7 @@ module gly_trk_osc
           if (rank == RANK_W'(r)) begin
             run_elapsed <= since[r];
             run_hold    <= since[r] == '1;
+            run_shift   <= gap_shift(since[r], rate_shift);
           end
         end
       end
@@ -517,10 +536,12 @@ module gly_trk_osc
     end
   end
 
-  // rate update, none on a baseline or after a long gap
+  // Rate update, none on a baseline or after a long gap. A gap longer than
+  // 2^rate_shift divides by the power of two at or above it instead, so that
+  // one count never corrects more than its own rate error.
   always_comb begin
     c3_innovation = (INNOV_W'(c3_step) <<< RATE_FRAC_W) - INNOV_W'(c3_advance);
-    c3_sum = INNOV_W'(c3_rate) + (c3_innovation >>> rate_shift);
+    c3_sum = INNOV_W'(c3_rate) + (c3_innovation >>> run_shift);
     if (store_run || run_hold) c3_rate_new = c3_rate;
     else if (c3_sum > RATE_MAX) c3_rate_new = RATE_W'(RATE_MAX);
     else if (c3_sum < RATE_MIN) c3_rate_new = RATE_W'(RATE_MIN);
@@ -530,6 +551,8 @@ module gly_trk_osc
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_count <= '0;
+      rate <= '0;
+    end else if (restart) begin
       rate <= '0;
     end else if (c3_valid && c3_keep) begin
       last_count[c3_slot] <= c3_count;

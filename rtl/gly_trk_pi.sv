@@ -17,7 +17,6 @@ module gly_trk_pi
     input  logic             start,
     input  logic             init,
     input  logic             rate_clear,
-    input  logic             keep,
     input  logic             rate_hold,
     input  logic             settle,
     input  logic             sum_clear,
@@ -121,7 +120,6 @@ module gly_trk_pi
   // pass position
   logic issuing;
   logic mode_init;
-  logic mode_keep;
   logic mode_hold;
   logic mode_settle;
   logic mode_sum_clear;
@@ -273,7 +271,6 @@ module gly_trk_pi
     if (!rst_n) begin
       issuing <= 1'b0;
       mode_init <= 1'b0;
-      mode_keep <= 1'b0;
       mode_hold <= 1'b0;
       mode_settle <= 1'b0;
       mode_sum_clear <= 1'b0;
@@ -291,7 +288,6 @@ module gly_trk_pi
         even <= 1'b1;
         issuing <= 1'b1;
         mode_init <= init;
-        mode_keep <= keep;
         mode_hold <= rate_hold;
         mode_settle <= settle;
         mode_sum_clear <= sum_clear;
@@ -499,9 +495,11 @@ module gly_trk_pi
     else if (mode_sum_clear) s5_sum_new = Z_W'(s5_innovation);
     else s5_sum_new = s5_sum + Z_W'(s5_innovation);
 
-    // a restart carries the phase over the stop, a fresh start takes the code
+    // Every initialisation starts the phase at the active code, a restart
+    // too. A phase carried over a stop by the kept rate would stand for drift
+    // that need not have happened while the loop was blind.
     if (mode_init) begin
-      if (!mode_keep) s5_phase_new = PHASE_W'(s5_code) <<< FRAC_W;
+      s5_phase_new = PHASE_W'(s5_code) <<< FRAC_W;
       s5_sum_new = '0;
     end
 
