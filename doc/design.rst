@@ -184,8 +184,22 @@ settle pass, then leaves the window to the sequencer. The round counter
 selects the rounds that hold the rates, the round that clears the settle sum
 and the round that checks it. After the rounds a pass runs before each
 oscillator window, so the read targets applied there are fresh. Tracking then
-starts from the loop state as settle left it, and a restart keeps the rates
-and predicts each phase over the stop.
+starts from the loop state as settle left it.
+
+A restart initialises the read loop as the settle of a program does, with
+every phase at its active code and every rate at 0, and ``gly_trk_osc``
+clears its rates and marks every rank so that its next count only sets the
+last count. The rate and phase kept from before the stop would stand for
+drift that need not have happened while the loops were blind, and a code led
+past the detector's range by them gives no measurement that could take it
+back. ``gly_trk`` takes an initialisation as a restart when one has already
+run since the last program start.
+
+``gly_trk_osc`` registers the shift of the rate update with the elapsed time
+of the measurement. It is ``KI_SHIFT`` up to ``2^KI_SHIFT`` clocks and the
+next power of two at or above the gap after that, so a long gap between two
+counts never corrects more than the rate error that they show. A true divide
+by the gap would be exact but is not allowed on signals.
 
 Read loop budget
 ----------------
@@ -275,26 +289,41 @@ its centre needs in order to be pulled in.
 ``scripts/read_loop_budget.py --settle`` runs settle rounds of the same
 arithmetic under the rising ramp, each applied in full before its reads (600
 clocks a round with prompt grants, 8,000 with grants on the grid). A restart
-keeps the rate of the ramp and carries a phase with 0.3 step of noise. The
-figures are the codes' offset from the centre at the lead at hand-off and the
-rate against the ramp.
+starts like the settle of a program, with the rate at 0 and each phase at its
+code. Its codes lie two steps ahead of the centre, the lead that they had at
+the stop, less the drift during the stop. The drift either stopped with
+tracking or runs on through a short stop or one of 65,535 clocks (14.4
+steps), and restarts have 16 rounds. The figures are the codes' offset from
+the centre at the lead at hand-off and the rate against the ramp.
 
-=================================  ==========  ===============  ==============
-Case                               Jitter      One-sided rule   Both signs
-=================================  ==========  ===============  ==============
-settle, 40 rounds from 4 steps     1 step      -1.13, 0.60      +49.8, 8.1
-settle, 80 rounds from 4 steps     1 step      -0.49, 0.84      +46,418, 6,805
-settle, 40 rounds from 4 steps     3 steps     -0.18, 0.70      -0.18, 0.70
-restart, prompt grants             1 step      +0.52, 1.00      +175, 26.9
-restart, grants every 8,000        1 step      +0.57, 1.00      +60.2, 4.6
-restart, prompt grants             3 steps     +0.47, 0.99      +0.47, 1.00
-restart, grants every 8,000        3 steps     +0.58, 1.00      +0.58, 1.00
-=================================  ==========  ===============  ==============
+============================================  =======  ==============  ==============
+Case                                          Jitter   One-sided rule  Both signs
+============================================  =======  ==============  ==============
+settle, 40 rounds from 4 steps                1 step   -1.13, 0.60     +49.8, 8.1
+settle, 80 rounds from 4 steps                1 step   -0.49, 0.84     +46,418, 6,805
+settle, 40 rounds from 4 steps                3 steps  -0.18, 0.70     -0.18, 0.70
+restart, drift stopped, prompt grants         1 step   +0.00, -0.05    +0.00, -0.05
+restart, drift stopped, prompt grants         3 steps  +0.00, -0.01    +0.00, -0.01
+restart under the ramp, prompt grants         1 step   -1.49, 0.30     -1.32, 0.32
+restart under the ramp, grants every 8,000    1 step   +6.87, 1.91     +15.9, 2.94
+restart under the ramp, prompt grants         3 steps  -1.10, 0.35     -1.10, 0.35
+restart under the ramp, grants every 8,000    3 steps  +0.15, 0.92     +0.15, 0.92
+restart after 65,535 clocks of ramp, prompt   1 step   +1.06, 2.34     +25.1, 6.09
+restart after 65,535 clocks of ramp, prompt   3 steps  +2.36, 1.88     +22.3, 4.93
+============================================  =======  ==============  ==============
 
 With one step of jitter a fresh settle under the ramp learns the rate only
 while a code is inside the detector's range, so it needs about twice the
-rounds that three steps need. The rule leaves the tracking figures above at
-three steps unchanged. At one step with ``DET_GAIN`` 16 the tracking model
+rounds that three steps need. A restart over which the drift stopped hands
+over at the centre. Under a ramp that runs on, 16 prompt rounds learn about a
+third of its rate, as the settle of a program does, and tracking learns the
+rest. With one step of jitter and rounds on the 8,000-clock grid the rate
+overshoots and the codes run ahead. A code led past the detector's range by
+a rate that is too high reads a bound that its phase already meets, so the
+rule drops the innovation and nothing pulls the rate back. The codes of a
+restart after 65,535 clocks of ramp start 14 steps behind, and the
+acquisition overshoots to about twice the ramp's rate. The rule leaves the
+tracking figures above at three steps unchanged. At one step with ``DET_GAIN`` 16 the tracking model
 misses 3 steps on no lane (worst 3.00), against 4 lanes (worst 3.49) with
 innovations of both signs.
 
@@ -346,10 +375,17 @@ waits predicts (``S`` in the specification). Under grants on the grid the
 settle rounds follow the grid, the interval is one grant interval, and ``S``
 is the full ``LEAD``. The hand-off code then lies near its centre at the
 window that applies it, and the first tracking window moves it by two steps
-like any other. Without that lead a restart on the grid hands over codes up to
-two steps behind, because each settle target waits up to a grant interval for
-its window, and the first tracking window leaves them there. Under prompt
-grants the interval is one round of some hundred clocks, so the lead is small.
+like any other. Under prompt grants the interval is one round of some hundred
+clocks, so the lead is small.
+
+A restart clears the rate, and the first count of each rank after it only
+sets the last count. When the drift stopped with tracking, the counts of
+settle agree with those before the stop and the codes hand over at their
+centres. A ramp that runs on through the stop is learned again. The two
+counts of settle are one window apart and correct ``dt / 2^KI_SHIFT`` of the
+rate, about half of it on the grid, so the hand-off code trails the centre by
+up to two steps at the first tracking window, and under grants on the grid it
+keeps that shortfall. Such a restart misses the tracking target.
 
 A ramp that runs through the first settle of a program is the one case with a
 larger offset. The two settle counts of a rank are only a training window
@@ -362,28 +398,35 @@ phase error of up to 0.45 steps at the first window that moves it by two.
 ``scripts/write_loop_budget.py`` runs the loop's arithmetic as gly_trk_osc
 computes it, over 64 ramp start phases against the grid, eight sub-step
 offsets of the centre and both directions of the ramp. Besides the settings
-above, its restart cases track for 60,000 clocks under the ramp, stop, and
-take the first settle measurement 146,000 clocks later (the settle of
-``track_restart_slow`` under grants on the grid). Each settle measurement is
-applied at the next grant, on the grid or 300 clocks later, with a window
-interval of 8,000 or 800 clocks. The run gives:
+above, two restart cases track for 60,000 clocks under the ramp, stop, and
+take the first settle measurement 146,000 clocks later, with the ramp running
+on (the settle of ``track_restart_slow`` under grants on the grid). Each
+settle measurement is applied at the next grant, on the grid or 300 clocks
+later, with a window interval of 8,000 or 800 clocks. The last case tracks
+for 40,000 clocks under the ramp, which stops with tracking, and restarts
+40,000 to 70,000 clocks later with prompt grants (a window every 1,000
+clocks in tracking). Its error is taken over the 30,000 clocks after the
+hand-off. The run gives:
 
-==============================  ==================  ==================
-Case                            Worst write error   With noise of one
-                                                    count either way
-==============================  ==================  ==================
-ramp that starts in tracking    2.61                2.84
-ramp through the first settle   2.82                2.82
-restart, grants on the grid     2.14                2.45
-restart, prompt grants          2.05                2.93
-==============================  ==================  ==================
+==========================================  ==================  ==================
+Case                                        Worst write error   With noise of one
+                                                                count either way
+==========================================  ==================  ==================
+ramp that starts in tracking                2.61                2.84
+ramp through the first settle               2.82                2.82
+restart under the ramp, grants on the grid  4.14                4.73
+restart under the ramp, prompt grants       2.41                3.28
+restart after the drift stopped             0.00                0.00
+==========================================  ==================  ==================
 
-The phase error at the first full window stays within 0.25 steps without
-noise in every case but the first settle (0.45). With noise it reaches 0.37
-in tracking, 0.70 through the first settle and 0.55 at a restart. The script
-assumes counts read through lanes inside their eyes. A count read through a
-lane outside its eye is noise that the check of ``OSC_BOUND`` may pass, and a
-settle window applies its target in full.
+Without noise the phase error at the first full window stays within 0.12
+steps in tracking, 0.45 through the first settle and 0.54 at a restart under
+the ramp. With noise it reaches 0.37, 0.70 and 0.78. A rate kept over the
+stop would give 2.14 and 2.05 steps in the two restarts under the ramp and
+5.00 in the restart after the drift stopped. The script assumes counts read
+through lanes inside their eyes. A count read through a lane outside its eye
+is noise that the check of ``OSC_BOUND`` may pass, and a settle window
+applies its target in full.
 
 Pipelining
 ----------

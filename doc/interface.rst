@@ -703,9 +703,13 @@ range (one step of jitter under the tracking ramp), only codes that come back
 inside it teach the rate, and the acquisition takes about twice the rounds.
 
 A restart of tracking (``CTRL.TRK_EN`` set again after tracking stopped, see
-"Stopping and restart") goes through settle in the same way. Its initialisation
-keeps the rates and carries each phase over the stop, so a drift under way is
-followed from the first round, whatever the grant rate.
+"Stopping and restart") goes through settle in the same way, from the same
+initialisation, and nothing is predicted over the stop. The active codes have
+not moved during the stop, so the first round measures the centre where the
+codes sit, whether or not the drift went on. The rate and phase of tracking
+are not kept, because they would stand for drift that need not have happened
+while the loops were blind, and a code led past the detector's range by them
+gives no measurement that could take it back.
 
 Settle counts as a step for the step timeout and for ``CTRL.ABORT``. On
 either, a job of the settle step that is running is stopped, shadow writes
@@ -757,15 +761,12 @@ For every (rank, lane) the loop keeps a phase ``P`` in units of ``2^-16`` fine
 step, and for every (rank, group) a rate ``R`` in units of ``2^-24`` fine step
 per clock. Drift follows the group's DQS path, so the rate is shared by the
 lanes of a group. The settle initialisation sets ``P`` to the active read code
-times ``2^16`` and clears the votes and ``Z``. It sets ``R`` to 0 in the settle
-step of a program started by ``CTRL.START`` and keeps ``R`` when settle runs for
-a restart of tracking. The initialisation of a restart sets ``P`` to ``Pp``
-(below) with ``dt`` the time since the loop's last pass, so the drift during
-the stop is carried over instead of being taken up by the rate. When tracking
-starts without the settle step (``CTRL.SETTLE_EN`` 0), the initialisation runs
-at the start of tracking. In both cases the initialisation counts as a restart
-(keeping ``R`` and predicting ``P``) when an initialisation has already run
-since the last ``CTRL.START`` or reset.
+times ``2^16``, sets ``R`` to 0 and clears the votes and ``Z``, in the settle
+step of a program started by ``CTRL.START`` and in a restart of tracking alike.
+When tracking starts without the settle step (``CTRL.SETTLE_EN`` 0), the same
+initialisation runs at the start of tracking. An initialisation counts as a
+restart when one has already run since the last ``CTRL.START`` or reset, and
+a restart also clears the write loop's rates (see "Write loop").
 
 A pass visits every lane of every enabled rank in turn, one (rank, group)
 after the other. In tracking, and after the rounds of settle, a pass starts
@@ -902,16 +903,19 @@ measurement).
 
 For every (rank, group) the loop keeps the last accepted count ``Y`` and a
 rate ``V`` in units of ``2^-20`` count per clock. The baseline measurement
-sets ``Y`` to ``C0`` and ``V`` to 0. ``dt`` is the number of clocks between
-the ends of the rank's previous accepted measurement and this one, saturated
-at 65535. For each group, with ``G`` the signed ``TRK_GAIN``:
+sets ``Y`` to ``C0`` and ``V`` to 0, and a restart of tracking sets ``V`` of
+every group to 0. ``dt`` is the number of clocks between the ends of the
+rank's previous accepted measurement and this one, saturated at 65535, and
+``s`` is the smallest number that is at least ``KI_SHIFT`` and has
+``dt <= 2^s``. For each group, with ``G`` the signed ``TRK_GAIN``:
 
 =========  ===================================================================
 Quantity   Value
 =========  ===================================================================
 check      ``|C - C0| <= TRK_PRED.OSC_BOUND``, or ``OSC_BOUND`` is 0
-``V'``     ``V`` when ``dt`` is 65535, otherwise
-           ``V + floor((C * 2^20 - Y * 2^20 - V * dt) / 2^KI_SHIFT)``,
+``V'``     ``V`` when ``dt`` is 65535 or the count is the rank's first
+           after a restart, otherwise
+           ``V + floor((C * 2^20 - Y * 2^20 - V * dt) / 2^s)``,
            limited to ``+-(2^19 - 1)``
 ``Y'``     ``C``
 ``N``      ``(C - C0) * 2^4 + floor(V' * (LEAD + age) / 2^16)`` in
@@ -940,9 +944,16 @@ trails its estimate by a rounding. A slower rate rounds to nearest, because
 the sign of a rate that small follows the noise of the counts. A count that
 comes 65535 clocks or more after the rank's previous one gives no rate, so it
 only sets ``Y``. This is usually the case at the first settle of a program,
-when a rank was measured last at its baseline and later ranks trained since,
-and after a long stop. Settle and the start of tracking do not clear ``V``, so
-tracking starts with the rate that settle or an earlier run of tracking left.
+when a rank was measured last at its baseline and later ranks trained since.
+The first count of a rank after a restart is taken the same way whatever its
+``dt``, because the rate of tracking before the stop, like the read loop's,
+would stand for drift that need not have happened while the loop was blind.
+The settle of a program and the start of tracking do not clear ``V``, so
+tracking starts with the rate that settle left.
+
+A count ``dt`` clocks after the previous one corrects ``dt / 2^s`` of the
+rate error. Up to ``2^KI_SHIFT`` clocks that is the loop's gain, and a longer
+gap corrects between half and all of the error, never more.
 
 A settle target is applied in full by the next training window, so its lead
 ``S`` stands for the wait for that window. The block takes the interval ``I``
@@ -953,9 +964,9 @@ on a grid the rounds follow the grid, so ``I`` is one grant interval. With
 prompt grants ``I`` is about one round. ``S`` is 0 on a rank that has
 completed no tracking measurement since its baseline, which is the case at the
 first settle of a program. Its first count after the baseline turns any drift
-or shift since the baseline into rate, and a lead would extrapolate it. A
-restart instead keeps the rate of tracking through the stop, and the hand-off
-code then lies near the centre at the window that applies it.
+or shift since the baseline into rate, and a lead would extrapolate it. At a
+restart the first count gives no rate, so only the second count of settle is
+led, by the rate that the two counts of the restart give.
 
 ``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop, and suits it when it
 is about ``log2`` of a rank's measurement period plus 3. ``G`` converts a
@@ -968,13 +979,15 @@ since the rank's baseline, because the oscillator sees drift only. With
 ``PERIOD`` 2,000, ``WAIT`` 200, two ranks, ``KI_SHIFT`` 14 and ``LEAD`` 8,000,
 under the tracking ramp with grants on a fixed grid of 8,000 clocks, the write
 error stays within the tracking target of three fine steps whenever the ramp
-starts, and also after a restart under the ramp, with grants on that grid or
-prompt during its settle, as long as its counts are read through lanes inside
-their eyes. A grant that comes ``d`` clocks after its slot adds ``d / 4,000``
-steps, which are not recovered. When a set of measurements fits in ``PERIOD``,
-the count behind a write target is at most ``PERIOD`` plus the length of one
-set old when a window applies it, so with ``PERIOD`` 2,000, ``WAIT`` 200 and
-two ranks it is at most about 2,500 clocks.
+starts, as long as its counts are read through lanes inside their eyes, and
+after a restart over which the drift stopped. A drift that runs on through a
+stop is learned again from the counts after the restart, and until then the
+codes trail it (see the design description). A grant that comes ``d`` clocks
+after its slot adds ``d / 4,000`` steps, which are not recovered. When a set
+of measurements fits in ``PERIOD``, the count behind a write target is at
+most ``PERIOD`` plus the length of one set old when a window applies it, so
+with ``PERIOD`` 2,000, ``WAIT`` 200 and two ranks it is at most about 2,500
+clocks.
 
 In tracking, a measurement set starts at hand-off and then every
 ``TRK_OSC.PERIOD`` clocks (0 turns the write loop off), independently of
@@ -1019,7 +1032,9 @@ raised again once the stop has completed (with ``phyupd_type`` 2 after
 ``STATUS.TRACKING`` has fallen, unless tracking is restarted through settle).
 
 Tracking resumes only through settle, because the codes drift while the loops
-are stopped. Once tracking has run since the last ``CTRL.START`` or reset, a
+are stopped. Its settle starts the read loop from the active codes and the
+write loop without a rate, so tracking resumes from what is measured after
+the stop. Once tracking has run since the last ``CTRL.START`` or reset, a
 write that sets ``CTRL.TRK_EN`` while the block is idle, or while
 ``STATUS.TRACKING`` is still 1 after a stop, restarts it: when the stop has
 completed, the settle step runs for every enabled rank under training rules

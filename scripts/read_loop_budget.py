@@ -102,8 +102,14 @@ def run(args, rng, phase, sign):
     return worst, terms
 
 
-def settle(args, rng, restart, round_clocks, rounds, start_offset):
-    """Settle rounds under the ramp, each round applied in full before its reads."""
+def settle(args, rng, ramp, round_clocks, rounds, start_offset):
+    """Settle rounds under a ramp, each round applied in full before its reads.
+
+    Every settle, a restart's too, starts with the rate at 0 and each phase at
+    its code, so a restart differs from the first settle of a program only in
+    where its codes start: ahead of the centre by the lead they had at the
+    stop, less the drift during the stop.
+    """
     groups = args.groups
     lanes = groups * args.group_bits
     group_of = np.arange(lanes) // args.group_bits
@@ -112,22 +118,16 @@ def settle(args, rng, restart, round_clocks, rounds, start_offset):
     dir_min = args.dir_min / 16.0
     draws = (1 << args.votes) // 8
 
-    if restart:
-        rate = np.full(groups, RAMP)
-        phase_est = rng.normal(0.0, args.handoff_noise, lanes)
-        value = phase_est + rate[group_of] * lead
-        code = np.ceil(value)
-    else:
-        rate = np.zeros(groups)
-        code = np.floor(start_offset + rng.uniform(0.0, 1.0, lanes))
-        phase_est = code.copy()
+    rate = np.zeros(groups)
+    code = np.floor(start_offset + rng.uniform(0.0, 1.0, lanes))
+    phase_est = code.copy()
     t = 0.0
     for k in range(rounds):
         # one collection per lane from the reads of the round
         t += round_clocks
         middle = t - round_clocks / 2
         jitter = rng.uniform(-args.jitter, args.jitter, (draws, lanes))
-        share = np.where(RAMP * middle - code + jitter > 0, 1.0, -1.0).mean(axis=0)
+        share = np.where(ramp * middle - code + jitter > 0, 1.0, -1.0).mean(axis=0)
         predicted = phase_est + rate[group_of] * round_clocks
         innovation = code + share * gain - predicted + rate[group_of] * (t - middle)
         if args.one_sided:
@@ -135,7 +135,7 @@ def settle(args, rng, restart, round_clocks, rounds, start_offset):
             innovation = np.where(saturated & (share > 0), np.maximum(innovation, 0.0), innovation)
             innovation = np.where(saturated & (share < 0), np.minimum(innovation, 0.0), innovation)
         phase_est = predicted + innovation * 2.0 ** -args.kp_shift
-        if restart or k >= rounds // 4:
+        if k >= rounds // 4:
             total = np.bincount(group_of, weights=innovation, minlength=groups)
             rate = rate + total / args.group_bits * 2.0 ** -(args.kr_shift + 8)
         ahead = rate[group_of] * lead
@@ -145,7 +145,7 @@ def settle(args, rng, restart, round_clocks, rounds, start_offset):
         if round_clocks < GRID:
             continue
         t += GRID - round_clocks
-    offset = code - RAMP * (t + lead)
+    offset = code - ramp * (t + lead)
     return offset, rate / RAMP
 
 
@@ -170,15 +170,24 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--settle", action="store_true",
                         help="settle and restart under the ramp instead of tracking")
+    parser.add_argument("--stop", type=int, default=65535,
+                        help="clocks of a stop under the ramp before a restart")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     if args.settle:
-        cases = [("settle", False, 600, 40, 4.0), ("settle", False, 600, 80, 4.0),
-                 ("settle", False, 600, 16, 0.0),
-                 ("restart", True, 600, 16, 0.0), ("restart", True, GRID, 16, 0.0)]
-        for name, restart, round_clocks, rounds, start_offset in cases:
-            offset, rate = settle(args, rng, restart, round_clocks, rounds, start_offset)
-            print(f"{name} {rounds} rounds of {round_clocks} clocks from {start_offset:.0f} steps: "
+        # A restart's codes start about two steps ahead of the centre, the lead
+        # that they had under the ramp at the stop, less the drift of the stop.
+        stopped = RAMP * args.stop
+        cases = [("settle under the ramp", RAMP, 600, 40, 4.0),
+                 ("settle under the ramp", RAMP, 600, 80, 4.0),
+                 ("settle under the ramp", RAMP, 600, 16, 0.0),
+                 ("restart, drift stopped", 0.0, 600, 16, 2.0),
+                 ("restart under the ramp", RAMP, 600, 16, 2.0),
+                 ("restart under the ramp", RAMP, GRID, 16, 2.0),
+                 ("restart under the ramp", RAMP, 600, 16, 2.0 - stopped)]
+        for name, ramp, round_clocks, rounds, start_offset in cases:
+            offset, rate = settle(args, rng, ramp, round_clocks, rounds, start_offset)
+            print(f"{name}, {rounds} rounds of {round_clocks} clocks from {start_offset:+.1f} steps: "
                   f"codes {offset.mean():+.2f} ({offset.min():+.2f} to {offset.max():+.2f}) "
                   f"from the centre at the lead, rate {rate.mean():.2f} of the ramp")
         return

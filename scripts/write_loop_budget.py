@@ -26,6 +26,14 @@ SETTLE_ROUNDS = 146000
 PROMPT_GRANT = 300
 PROMPT_ROUND = 800
 
+# restart after a stop over which the drift stopped: the ramp runs from
+# hand-off to the stop, the stop lasts 40,000 to 70,000 clocks, and tracking
+# after the restart has prompt grants
+STILL_RAMP = 40000
+STILL_STOP = (40000, 70000)
+STILL_TRACK = 30000
+PROMPT_GRID = 1000
+
 # clocks from the oscillator start to the count and to the end of the measurement
 RUN_MIDDLE = 66
 MEASURE_END = 2 + 2 + WAIT + 40
@@ -42,6 +50,12 @@ class Loop:
         self.last_end = last_end
         self.noise = noise
         self.rng = rng
+        self.hold = False
+
+    def restart(self):
+        """A restart clears the rate, and its first count only sets Y."""
+        self.v = 0
+        self.hold = True
 
     def measure(self, start, drift, lead=LEAD):
         count = BASE + math.floor(COUNTS_PER_STEP * drift(start + RUN_MIDDLE) + 0.5)
@@ -49,9 +63,12 @@ class Loop:
             count += self.rng.randint(-self.noise, self.noise)
         end = start + MEASURE_END
         dt = min(DT_LIMIT, end - self.last_end)
-        if dt < DT_LIMIT:
+        if dt < DT_LIMIT and not self.hold:
+            # a gap longer than 2^KI_SHIFT takes the power of two at or above it
+            shift = max(KI_SHIFT, (dt - 1).bit_length())
             innovation = (count - self.y) * (1 << 20) - self.v * dt
-            self.v = max(-RATE_LIMIT, min(RATE_LIMIT, self.v + (innovation >> KI_SHIFT)))
+            self.v = max(-RATE_LIMIT, min(RATE_LIMIT, self.v + (innovation >> shift)))
+        self.hold = False
         self.y = count
         self.last_end = end
         number = (count - self.c0) * 16 + ((self.v * (lead + AGE)) >> 16)
@@ -64,9 +81,10 @@ class Loop:
         return (number * GAIN + bias) >> 12, end, count
 
 
-def track(loop, drift, reference, first_start, code, clocks, grid_phase, rng, ramp_start, sign):
+def track(loop, drift, reference, first_start, code, clocks, grid_phase, rng, ramp_start, sign,
+          grid=GRID):
     events = [(t, 0) for t in range(first_start, clocks, PERIOD)]
-    events += [(t + rng.randint(0, GRANT_DELAY), 1) for t in range(grid_phase, clocks, GRID)]
+    events += [(t + rng.randint(0, GRANT_DELAY), 1) for t in range(grid_phase, clocks, grid)]
     events.sort()
     target = code
     worst = 0.0
@@ -139,10 +157,33 @@ def restart_under_ramp(noise, seed, grid_phase, offset, sign, prompt):
         loop.measure(start, drift)
     lead = min(LEAD, PROMPT_ROUND if prompt else GRID)
     start = SETTLE_ROUNDS
+    loop.restart()
     for _ in range(2):
         code, end, _ = loop.measure(start, drift, lead)
         start = grant(end) + PROMPT_GRANT
     return track(loop, drift, reference, start, code, start + 60000, grid_phase, rng, start, sign)
+
+
+def restart_after_still(noise, seed, grid_phase, offset, sign):
+    rng = random.Random(seed)
+
+    def drift(t):
+        return sign * RAMP * min(max(0, t + STILL_RAMP), STILL_RAMP) + offset
+
+    def reference(t):
+        return drift(t) - drift(-STILL_RAMP)
+
+    loop = Loop(BASE + math.floor(COUNTS_PER_STEP * drift(-STILL_RAMP) + 0.5), -STILL_RAMP, noise,
+                rng)
+    for start in range(-STILL_RAMP, 0, PERIOD):
+        loop.measure(start, drift)
+    start = rng.randint(*STILL_STOP)
+    loop.restart()
+    for _ in range(2):
+        code, end, _ = loop.measure(start, drift, PROMPT_ROUND)
+        start = end + PROMPT_GRANT + PROMPT_GRANT
+    return track(loop, drift, reference, start, code, start + STILL_TRACK,
+                 start + grid_phase % PROMPT_GRID, rng, start, sign, PROMPT_GRID)
 
 
 def sweep(case, noise):
@@ -156,6 +197,8 @@ def sweep(case, noise):
                     error, first = ramp_in_tracking(noise, phase, 20000 + phase, eighth / 8.0, sign)
                 elif case == "settle":
                     error, first = ramp_through_settle(noise, phase, phase, eighth / 8.0, sign)
+                elif case == "restart after the drift stopped":
+                    error, first = restart_after_still(noise, phase, phase, eighth / 8.0, sign)
                 else:
                     error, first = restart_under_ramp(noise, phase, phase, eighth / 8.0, sign,
                                                       case == "restart, prompt grants")
@@ -172,8 +215,12 @@ def main():
     parser = argparse.ArgumentParser(description="write loop under the tracking ramp")
     parser.add_argument("--noise", type=int, default=0, help="oscillator count noise, +-counts")
     args = parser.parse_args()
-    for case in ("tracking", "settle", "restart", "restart, prompt grants"):
+    for case in ("tracking", "settle", "restart", "restart, prompt grants",
+                 "restart after the drift stopped"):
         worst, lead, lag = sweep(case, args.noise)
+        if lead is None:
+            print(f"ramp {case}: worst write error {worst:.2f} steps, no window moved a code by two")
+            continue
         print(f"ramp {case}: worst write error {worst:.2f} steps, offset after the first full "
               f"window {lead:.2f}, phase error there {lag[0]:.2f} to {lag[1]:.2f}")
 
