@@ -99,6 +99,7 @@ module gly_trk_tb
   real rd_rate;
   real wr_rate;
   longint drift_start;
+  longint drift_end;
   int jitter;
   int traffic_pct;
   int adjacent_pct;
@@ -153,7 +154,6 @@ module gly_trk_tb
   longint ref_sum[RANKS][LANES];
   longint ref_rate[RANKS][GROUPS];
   bit ref_fresh;
-  bit ref_keep;
   bit ref_over;
   int ref_round_pass;
   longint last_any_take;
@@ -180,6 +180,7 @@ module gly_trk_tb
   longint osc_rate_ref[RANKS][GROUPS];
   longint osc_end[RANKS];
   bit osc_tracked[RANKS];
+  bit osc_restarted[RANKS];
   int settle_lead_writes;
   int expected_rejects;
   longint last_rd_write[RANKS][GROUPS];
@@ -239,14 +240,19 @@ module gly_trk_tb
     return value;
   endfunction
 
+  // clocks of drift so far, the drift stops at drift_end
+  function automatic real drift_clocks();
+    longint now;
+    now = (cycle < drift_end) ? cycle : drift_end;
+    return (now > drift_start) ? real'(now - drift_start) : 0.0;
+  endfunction
+
   function automatic real true_centre(int rank, int lane);
-    real drift;
-    drift = (cycle > drift_start) ? rd_rate * real'(cycle - drift_start) : 0.0;
-    return centre[rank][lane] + drift;
+    return centre[rank][lane] + rd_rate * drift_clocks();
   endfunction
 
   function automatic real wr_drift();
-    return (cycle > drift_start) ? wr_rate * real'(cycle - drift_start) : 0.0;
+    return wr_rate * drift_clocks();
   endfunction
 
   function automatic int slot_of(longint beat);
@@ -386,10 +392,14 @@ module gly_trk_tb
       last_any_take = cycle;
       pass_time = int'((cycle - 1) % 65536);
       if (settle_pass) ref_rounds++;
+      // every initialisation clears the read rates, a restart the write rates too
       if (dut.u_pi.mode_init) begin
-        ref_keep = !ref_fresh;
-        if (ref_fresh) begin
-          for (int r = 0; r < RANKS; r++) for (int g = 0; g < GROUPS; g++) ref_rate[r][g] = 0;
+        for (int r = 0; r < RANKS; r++) begin
+          for (int g = 0; g < GROUPS; g++) ref_rate[r][g] = 0;
+          if (!ref_fresh) begin
+            for (int g = 0; g < GROUPS; g++) osc_rate_ref[r][g] = 0;
+            osc_restarted[r] = 1'b1;
+          end
         end
         ref_fresh = 1'b0;
       end
@@ -418,8 +428,7 @@ module gly_trk_tb
                            (64'sd1 << (CODE_W + 17)) - 1);
       if (settle_pass) ref_sum[rank][l] = sum_clear ? innovation : ref_sum[rank][l] + innovation;
       if (dut.u_pi.mode_init) begin
-        new_phase[b] = ref_keep ? limit(predicted, (64'sd1 << (CODE_W + 17)) - 1) :
-            longint'(active_rd[rank][l]) * ONE;
+        new_phase[b] = longint'(active_rd[rank][l]) * ONE;
         ref_sum[rank][l] = 0;
       end
       if (check && rank_enabled(rank) &&
@@ -483,10 +492,14 @@ module gly_trk_tb
     int span_high;
     int lead;
     bit hold;
+    bit restarted;
+    int gaps[$];
     for (int g = 0; g < GROUPS; g++) read_counts[rank][g] = job_counts[g];
     dt = int'(cycle - osc_end[rank]);
     if (dt > 65535) dt = 65535;
     osc_end[rank] = cycle;
+    restarted = osc_restarted[rank];
+    osc_restarted[rank] = 1'b0;
     lead = (settle_mode && !osc_tracked[rank]) ? 0 : int'(cfg.trk_lead);
     if (!settle_mode) osc_tracked[rank] = !baseline_run;
     if (baseline_run) begin
@@ -510,10 +523,16 @@ module gly_trk_tb
     // settle takes the lead only on a rank measured in tracking since its baseline
     span_low = lead + int'(cfg.trk_osc_wait) / 2 + int'(cycle) - read_start - 2;
     span_high = span_low + 14;
-    hold = dt >= 65535;
+    hold = (dt >= 65535) || restarted;
+
+    // the gaps that the unit may have counted, both sides of a change of the gain shift
+    gaps = '{dt - 6, dt + 6};
+    if ((dt - 6 <= (1 << int'(cfg.trk_ki_shift))) && (dt + 6 > (1 << int'(cfg.trk_ki_shift))))
+      gaps = '{dt - 6, dt + 6, 1 << int'(cfg.trk_ki_shift), (1 << int'(cfg.trk_ki_shift)) + 1};
     for (int g = 0; g < GROUPS; g++) begin
       group_write_t expected;
       longint rates[2];
+      longint gap_rate;
       longint rate_low;
       longint rate_high;
       int distance;
@@ -523,24 +542,16 @@ module gly_trk_tb
         expected_rejects++;
         continue;
       end
-      rates[0] = osc_rate(
-          osc_rate_ref[rank][g],
-          job_counts[g],
-          osc_last[rank][g],
-          dt - 6,
-          int'(cfg.trk_ki_shift),
-          hold
-      );
-      rates[1] = osc_rate(
-          osc_rate_ref[rank][g],
-          job_counts[g],
-          osc_last[rank][g],
-          dt + 6,
-          int'(cfg.trk_ki_shift),
-          hold
-      );
-      rate_low = ((rates[0] < rates[1]) ? rates[0] : rates[1]) - (hold ? 0 : 2);
-      rate_high = ((rates[0] < rates[1]) ? rates[1] : rates[0]) + (hold ? 0 : 2);
+      rates[0] = RATE_LIMIT;
+      rates[1] = -RATE_LIMIT;
+      foreach (gaps[i]) begin
+        gap_rate = osc_rate(osc_rate_ref[rank][g], job_counts[g], osc_last[rank][g], gaps[i],
+                            int'(cfg.trk_ki_shift), hold);
+        if (gap_rate < rates[0]) rates[0] = gap_rate;
+        if (gap_rate > rates[1]) rates[1] = gap_rate;
+      end
+      rate_low  = rates[0] - (hold ? 0 : 2);
+      rate_high = rates[1] + (hold ? 0 : 2);
       osc_rate_ref[rank][g] = osc_rate(osc_rate_ref[rank][g], job_counts[g], osc_last[rank][g], dt,
                                        int'(cfg.trk_ki_shift), hold);
       osc_last[rank][g] = job_counts[g];
@@ -999,11 +1010,13 @@ module gly_trk_tb
     end
   endfunction
 
+  // passes are spaced by the interval only within one run of tracking
   task automatic stop_tracking();
     ctl.track = 1'b0;
     tick(2);
     wait_busy_low(3000, "end of tracking");
     expect_rd.delete();
+    last_pass_take = -1;
   endtask
 
   task automatic wait_busy_low(int limit, string what);
@@ -1031,6 +1044,7 @@ module gly_trk_tb
     rd_rate = 0.0;
     wr_rate = 0.0;
     drift_start = 0;
+    drift_end = 64'sd1 << 62;
     training_windows = 1'b0;
     hold_windows = 1'b0;
     training_delay = 5;
@@ -1065,6 +1079,7 @@ module gly_trk_tb
     for (int r = 0; r < RANKS; r++) begin
       baseline_known[r] = 1'b0;
       osc_tracked[r] = 1'b0;
+      osc_restarted[r] = 1'b0;
       osc_end[r] = 0;
       for (int g = 0; g < GROUPS; g++) last_rd_write[r][g] = 0;
       for (int g = 0; g < GROUPS; g++) osc_base[r][g] = rng.range(1500, 2500);
@@ -1787,6 +1802,98 @@ module gly_trk_tb
     end_test("restart_write");
   endtask
 
+  // A restart after a stop over which the drift stopped. The ramp runs from
+  // the hand-off of a program's settle to the stop and the centres stay put
+  // from then on, so the restart's settle must leave every code at its centre
+  // and tracking must keep it there. Grants are prompt throughout.
+  task automatic test_restart_still();
+    bit ok;
+    int rounds;
+    int stopped;
+    int eye_half;
+    int read_over;
+    int write_over;
+    int outside;
+    real read_worst;
+    real write_worst;
+    int read_lane;
+    int write_lane;
+    start_test("restart_still");
+    jitter = 3;
+    traffic_pct = 4 * RANKS;
+    cfg.trk_interval = 16'd1024;
+    cfg.trk_lead = 16'd8000;
+    cfg.trk_osc_period = 16'd2000;
+    cfg.trk_osc_wait = 16'd200;
+    eye_half = (45 << FINE_W) / 200;
+    for (int r = 0; r < RANKS; r++) pulse_baseline(r);
+    place_read_codes(2);
+    run_settle(400000, ok, rounds);
+    if (!ok) fail("settle of the program not settled");
+
+    // ramp from hand-off to the stop
+    drift_start = cycle;
+    drift_end = cycle + 40000;
+    rd_rate = 1.0 / 4000.0;
+    wr_rate = 1.0 / 4000.0;
+    win_period = 1000;
+    next_window = cycle + rng.range(50, 1000);
+    ctl.track = 1'b1;
+    tick(40000);
+    stop_tracking();
+    expect_wr.delete();
+    win_period = 0;
+    stopped = rng.range(40000, 70000);
+    tick(stopped);
+
+    // restart through settle
+    run_settle(400000, ok, rounds);
+    if (ok != !ref_over)
+      fail($sformatf("restart settle ok %0d, reference check over bound %0d", ok, ref_over));
+    win_period = 1000;
+    next_window = cycle + rng.range(50, 1000);
+    ctl.track = 1'b1;
+    read_worst = 0.0;
+    write_worst = 0.0;
+    read_lane = 0;
+    write_lane = 0;
+    outside = 0;
+    for (int t = 0; t < 30000; t += 50) begin
+      tick(50);
+      for (int r = 0; r < RANKS; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          real read_error;
+          real write_error;
+          read_error = real'(active_rd[r][l]) - true_centre(r, l);
+          write_error = real'(active_wr[r][l]) - real'(baseline_code[r][l]) - wr_drift();
+          if (read_error < 0.0) read_error = -read_error;
+          if (write_error < 0.0) write_error = -write_error;
+          if (read_error > read_worst) begin
+            read_worst = read_error;
+            read_lane  = r * LANES + l;
+          end
+          if (write_error > write_worst) begin
+            write_worst = write_error;
+            write_lane  = r * LANES + l;
+          end
+          if ((read_error > real'(eye_half)) || (write_error > real'(eye_half))) outside++;
+        end
+      end
+    end
+    stop_tracking();
+    expect_wr.delete();
+    $display("   stopped %0d clocks, restart settle ok %0d", stopped, ok);
+    $display("   after hand-off worst read error %0.2f (rank %0d lane %0d), write %0.2f (rank %0d lane %0d)",
+             read_worst, read_lane / LANES, read_lane % LANES, write_worst, write_lane / LANES,
+             write_lane % LANES);
+    if (read_worst > 3.0) fail($sformatf("read error %0.2f steps after the restart exceeds 3", read_worst));
+    if (write_worst > 3.0)
+      fail($sformatf("write error %0.2f steps after the restart exceeds 3", write_worst));
+    if (outside > 0) fail($sformatf("%0d samples of a code outside its eye of %0d steps either way",
+                                    outside, eye_half));
+    end_test("restart_still");
+  endtask
+
   // a count far from the baseline is dropped and reported, the other groups go on
   task automatic test_osc_reject();
     int bad_group;
@@ -1842,6 +1949,7 @@ module gly_trk_tb
       test_track("track_ramp", RAMP_CLOCKS, ramp_jitter, 1'b1, 1'b0, 8000, 1'b1);
     if (only == "" || only == "track_stop") test_track_stop();
     if (only == "" || only == "restart_write") test_restart_write();
+    if (only == "" || only == "restart_still") test_restart_still();
     if (only == "" || only == "settle_ramp") begin
       test_settle_ramp(1);
       test_settle_ramp(3);

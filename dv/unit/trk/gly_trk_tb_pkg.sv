@@ -102,13 +102,17 @@ package gly_trk_tb_pkg;
     return int'(floor_shift(value + HALF, 16));
   endfunction
 
-  // write loop rate of one group, 2^-20 count per clock
+  // write loop rate of one group, 2^-20 count per clock, a gap longer than
+  // 2^shift divided by the power of two at or above it
   function automatic longint osc_rate(longint rate, int count, int last, int dt, int shift,
                                       bit hold);
     longint innovation;
+    int gap_shift;
     if (hold) return rate;
+    gap_shift = shift;
+    while (longint'(dt) > (64'sd1 << gap_shift)) gap_shift++;
     innovation = longint'(count - last) * (64'sd1 << 20) - rate * longint'(dt);
-    return limit(rate + floor_shift(innovation, shift), RATE_LIMIT);
+    return limit(rate + floor_shift(innovation, gap_shift), RATE_LIMIT);
   endfunction
 
   // write correction in fine steps, extrapolated over span clocks, rounded toward
