@@ -1748,12 +1748,15 @@ module gly_trk_tb
     tick(20);
   endtask
 
-  // A restart under a write ramp. The settle targets of a rank that has tracked
-  // since its baseline take the lead, so some of them must differ from the
-  // targets without it. The lead is set below the shortest settle round, so
-  // the design must take all of it, and it moves a target by more than a step
-  // at the ramp's rate. The codes start low and a fast rate gain learns the
-  // ramp within a few counts, so the ramp stays inside the code range.
+  // A restart under a write ramp. The restart clears the rate and its first
+  // count gives none, so the second settle target of a rank that has tracked
+  // since its baseline is led by the rate of the two settle counts, and some
+  // of those targets must differ from the targets without the lead. The lead
+  // is set below the shortest settle round, so the design must take all of
+  // it. KI_SHIFT drops to 4 for settle, so that a gap of one window corrects
+  // at least half of the rate error. The codes start low and a fast rate gain
+  // learns the ramp within a few counts in tracking, so the ramp stays inside
+  // the code range.
   task automatic test_restart_write();
     bit ok;
     int rounds;
@@ -1775,6 +1778,7 @@ module gly_trk_tb
     expect_rd.delete();
     expect_wr.delete();
     win_period = 0;
+    cfg.trk_ki_shift = 4'd4;
 
     place_read_codes(2);
     first_job = jobs.size();
@@ -1949,11 +1953,11 @@ module gly_trk_tb
       test_track("track_ramp", RAMP_CLOCKS, ramp_jitter, 1'b1, 1'b0, 8000, 1'b1);
     if (only == "" || only == "track_stop") test_track_stop();
     if (only == "" || only == "restart_write") test_restart_write();
-    if (only == "" || only == "restart_still") test_restart_still();
     if (only == "" || only == "settle_ramp") begin
       test_settle_ramp(1);
       test_settle_ramp(3);
     end
+    if (only == "" || only == "restart_still") test_restart_still();
 
     $display("trk: %0d passed, %0d failed", passed, failed);
     $finish;
