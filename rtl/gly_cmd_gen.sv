@@ -233,7 +233,10 @@ module gly_cmd_gen
             gen_command.read = 1'b1;
             gen_command.read_kind = RK_MRR;
           end
+          // a PRE entry drops its COL field, because firmware may leave bit 10 set
+          // there and the controller would then close every bank
           CMD_PRE: begin
+            gen_command.col = '0;
             if (entry.pre_all) begin
               gen_command.bank = BANK_ALL;
               gen_command.col[PRE_ALL_BIT] = 1'b1;

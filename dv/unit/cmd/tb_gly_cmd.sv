@@ -252,9 +252,11 @@ module tb_gly_cmd;
             c.port.mr_addr = e.mr_addr;
             c.port.mr_data = e.mr_data;
             c.wait_own = int'(e.wait_clks);
-            if (e.kind == CMD_PRE && e.pre_all) begin
-              c.port.bank = '1;
-              c.port.col[10] = 1'b1;
+            // only PRE_ALL sets the all-bank bit of a PRE, whatever COL holds
+            if (e.kind == CMD_PRE) begin
+              c.port.col = '0;
+              c.port.col[10] = e.pre_all;
+              if (e.pre_all) c.port.bank = '1;
             end
             if (is_read(e.kind)) begin
               c.read = 1'b1;
