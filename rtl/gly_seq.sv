@@ -622,7 +622,7 @@ module gly_seq
       lat_clear_q <= lat_clear;
       lat_finish_q <= lat_finish;
       settle_start_q <= trk_settle_start;
-      settle_abort_q <= enter_cleanup && (state == ST_SETTLE);
+      settle_abort_q <= handoff_abort && settle_start_q;
       baseline_q <= trk_baseline;
     end
   end
@@ -764,7 +764,10 @@ module gly_seq
   assign win.pause = tracking && !track;
 
   assign trk.settle_start = settle_start_q;
-  assign trk.settle_abort = settle_abort_q;
+  // The stop reaches the tracking unit in the clock in which it is taken, so no
+  // vote job is requested after it. A settle that the tracking unit only starts
+  // in that clock is still idle there, so it gets the stop one clock later.
+  assign trk.settle_abort = (handoff_abort && !settle_start_q) || settle_abort_q;
   assign trk.baseline = baseline_q;
   assign trk.baseline_rank = cur_rank;
   assign trk.track = track;

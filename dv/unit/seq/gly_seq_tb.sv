@@ -254,7 +254,9 @@ module gly_seq_tb
   int unsigned settle_cycle;
   int unsigned abort_cycle;
   int unsigned cleanup_cycle;
+  int unsigned settle_abort_cycle;
   logic settle_ended;
+  logic settle_halted;
   logic [RANK_W-1:0] rank_q;
   logic [PROG_IDX_W-1:0] index_q;
   step_type_e step_q;
@@ -366,6 +368,7 @@ module gly_seq_tb
       round_left <= 0;
       round_wrote <= 1'b0;
       settle_active <= 1'b0;
+      settle_halted <= 1'b0;
       settle_done <= 1'b0;
       settle_done_q <= 1'b0;
       stop_left <= 0;
@@ -423,6 +426,7 @@ module gly_seq_tb
           else if (evt.cur_step != STEP_END || evt.step_status != (evt.ev_aborted ? SST_ABORTED : SST_TIMEOUT))
             error($sformatf("settle ended as %s with %s", evt.cur_step.name(), evt.step_status.name()));
           settle_ended = 1'b1;
+          settle_active <= 1'b0;
           steps.delete();
           cleanup_jobs(1'b0);
         end else if (abort_between) begin
@@ -672,13 +676,15 @@ module gly_seq_tb
         if (steps.size() != 0) error("settle started before the last step ended");
         if (!evt.busy) error("settle runs while not busy");
         settle_active <= 1'b1;
+        settle_halted <= 1'b0;
         round = 0;
         round_left <= ROUND_CLOCKS;
       end
       if (round_left != 0) begin
         round_left <= round_left - 1;
         if (round_left == 1) round_wrote <= 1'b1;
-      end else if (settle_active && !round_wrote && !pending && !trk.settle_start) begin
+      end else if (settle_active && !settle_halted && !trk.settle_abort && !round_wrote && !pending &&
+                   !trk.settle_start) begin
         round++;
         if (round < settle_rounds || settle_hang) begin
           round_left <= ROUND_CLOCKS;
@@ -690,8 +696,21 @@ module gly_seq_tb
       if (trk.settle_abort) begin
         settle_aborts++;
         if (!settle_active) error("settle abort while no settle runs");
-        settle_active <= 1'b0;
+        settle_halted <= 1'b1;
+        settle_abort_cycle = cycle;
         round_left <= 0;
+      end
+
+      // the stop reaches the tracking unit in the clock in which the sequencer
+      // takes it, or one clock later for a settle started in that clock
+      if (settle_ended) begin
+        if (settle_abort_cycle != ((settle_cycle + 1 == cycle) ? cycle : cycle - 1)) begin
+          error($sformatf(
+                "settle stopped %0d clocks before its cleanup event, settle started %0d clocks before",
+                int'(cycle) - int'(settle_abort_cycle),
+                cycle - settle_cycle
+                ));
+        end
       end
       if (settle_active && !evt.busy) error("settle runs while not busy");
       if (stop_left != 0) stop_left <= stop_left - 1;
@@ -1025,6 +1044,7 @@ module gly_seq_tb
     trigger_hit = 1'b0;
     step_cycle = 0;
     settle_cycle = 0;
+    settle_abort_cycle = 0;
     abort_cycle = 0;
   endtask
 
@@ -1460,6 +1480,17 @@ module gly_seq_tb
     wait_program_end(1);
     if (settle_aborts != 1) error($sformatf("%0d settle aborts", settle_aborts));
     finish_run("timeout_settle", 1);
+
+    // a bound of one clock stops settle in the clock in which the tracking unit starts it
+    configure();
+    cfg.step_timeout = 32'd1;
+    cfg.settle_en = 1'b1;
+    cfg.trk_en = 1'b1;
+    timeout_check = 1'b1;
+    start_program();
+    wait_program_end(1);
+    if (settle_aborts != 1) error($sformatf("%0d settle aborts", settle_aborts));
+    finish_run("timeout_settle_start", 1);
 
     run_stuck("stuck_cleanup");
 
