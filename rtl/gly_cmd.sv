@@ -41,6 +41,7 @@ module gly_cmd
   logic empty_job;
   logic stopping;
   logic done;
+  logic complete;
 
   // request
   logic start;
@@ -148,6 +149,7 @@ module gly_cmd
     .next_take(next_take),
     .accept(accept),
     .done(done),
+    .complete(complete),
     .ledger_reserve(ledger_reserve),
     .ledger_push(ledger_push),
     .push_entry(push_entry),
@@ -191,6 +193,7 @@ module gly_cmd
   assign job_seq.ready = ready;
   assign job_seq.busy = busy && !owner_trk;
   assign job_seq.done = done && !owner_trk;
+  assign job_seq.complete = complete && !owner_trk;
   assign job_seq.accepted = accept && !owner_trk;
   assign job_seq.accepted_kind = cmd_type;
   assign job_seq.ledger_empty = ledger_empty;
@@ -198,6 +201,7 @@ module gly_cmd
   assign job_trk.ready = ready && !job_seq.valid;
   assign job_trk.busy = busy && owner_trk;
   assign job_trk.done = done && owner_trk;
+  assign job_trk.complete = complete && owner_trk;
   assign job_trk.accepted = accept && owner_trk;
   assign job_trk.accepted_kind = cmd_type;
   assign job_trk.ledger_empty = ledger_empty;

@@ -19,6 +19,7 @@ module gly_cmd_issue
   output logic                                  next_take,
   output logic                                  accept,
   output logic                                  done,
+  output logic                                  complete,
   output logic                                  ledger_reserve,
   output logic                                  ledger_push,
   output ledger_entry_t                         push_entry,
@@ -113,6 +114,7 @@ module gly_cmd_issue
   assign stop_pre = stopping && !job_end && slot_free && ledger_empty && row_open_next && !hold;
   assign stop_end = stopping && !job_end && (!cmd_valid || cmd_ready) && !row_open_next;
   assign done = busy && (job_end || stop_end);
+  assign complete = busy && job_end;
 
   always_comb begin
     pre_command = '0;

@@ -14,6 +14,7 @@ interface gly_job_if;
   // progress
   logic busy;
   logic done;
+  logic complete;
   logic stop;
   logic accepted;
   cmd_type_e accepted_kind;
@@ -21,11 +22,11 @@ interface gly_job_if;
 
   modport master(
       output valid, kind, rank, tbl_start, tbl_count, restart, count, stop,
-      input ready, busy, done, accepted, accepted_kind, ledger_empty
+      input ready, busy, done, complete, accepted, accepted_kind, ledger_empty
   );
   modport cmd(
       input valid, kind, rank, tbl_start, tbl_count, restart, count, stop,
-      output ready, busy, done, accepted, accepted_kind, ledger_empty
+      output ready, busy, done, complete, accepted, accepted_kind, ledger_empty
   );
 
 endinterface

@@ -682,7 +682,7 @@ module gly_seq
       .clean_body(in_step && (state != ST_SETTLE)),
       .going_idle(next_state == ST_IDLE),
       .step_begin(state == ST_STEP),
-      .exit_finished((state == ST_JOB) && job_finished && (job_return == ST_POST)),
+      .exit_load(state == ST_EXIT),
       .exit_empty((state == ST_EXIT) && (entry.exit_count == '0)),
       .cleanup_timeout(cfg.cleanup_timeout),
       .cleaning(cleaning),

@@ -27,7 +27,7 @@ module gly_seq_run
     input  logic        clean_body,
     input  logic        going_idle,
     input  logic        step_begin,
-    input  logic        exit_finished,
+    input  logic        exit_load,
     input  logic        exit_empty,
     input  logic [15:0] cleanup_timeout,
     output logic        cleaning,
@@ -45,6 +45,7 @@ module gly_seq_run
   logic job_restart;
   logic [5:0] job_count;
   logic job_stop;
+  logic job_exit;
   logic cleanup_expired;
 
   assign job_accept   = job_valid && job.ready;
@@ -99,6 +100,7 @@ module gly_seq_run
       cleaning   <= 1'b0;
       clean_exit <= 1'b0;
       exit_done  <= 1'b0;
+      job_exit   <= 1'b0;
     end else begin
       if (enter_cleanup) begin
         cleaning   <= 1'b1;
@@ -109,8 +111,18 @@ module gly_seq_run
       end
 
       if (step_begin) begin
+        job_exit <= 1'b0;
+      end else if (load_job) begin
+        job_exit <= exit_load;
+      end
+
+      // The exit range counts as run from the clock after its last entry is
+      // taken, not after the job has drained, so a stop in between does not
+      // send it again. A last WAIT counts from its start, because a stop never
+      // cuts a WAIT short.
+      if (step_begin) begin
         exit_done <= 1'b0;
-      end else if (exit_finished) begin
+      end else if (job_exit && job.complete) begin
         exit_done <= 1'b1;
       end else if (exit_empty) begin
         exit_done <= 1'b1;

@@ -39,6 +39,7 @@ module gly_fv_progress
     input logic                  job_ready,
     input logic                  job_busy,
     input logic                  job_done,
+    input logic                  job_complete,
     input logic                  job_accepted,
     input cmd_type_e             job_accepted_kind,
     input logic                  job_ledger_empty,
@@ -150,6 +151,7 @@ module gly_fv_progress
   assign job.ready = job_ready;
   assign job.busy = job_busy;
   assign job.done = job_done;
+  assign job.complete = job_complete;
   assign job.accepted = job_accepted;
   assign job.accepted_kind = job_accepted_kind;
   assign job.ledger_empty = job_ledger_empty;

@@ -405,6 +405,7 @@ module tb_gly_cmd;
   int gap_checks;
   int prbs_bursts;
   int stops;
+  int stops_completed;
   int stop_precharges;
   int stop_floor_checks;
   int stops_held_back;
@@ -515,6 +516,12 @@ module tb_gly_cmd;
 
   function automatic void finish_job(bit acc);
     bit normal = expected.size() == 0;
+    // a job runs to its end once its last command is accepted, also after a
+    // stop, but a stop before the take of a last WAIT leaves that WAIT out
+    bit ran_to_end = normal && !(stop_mode && job_ends_in_pause);
+    bit complete = owner_trk ? job_trk.complete : job_seq.complete;
+    check(complete == ran_to_end, $sformatf("complete %0b at done, expected %0b", complete, ran_to_end));
+    if (ran_to_end && stop_mode) stops_completed++;
     if (!normal) begin
       check(stop_mode, $sformatf("done with %0d commands left", expected.size()));
       check(!row_open, "stop ended with a row open");
@@ -638,6 +645,8 @@ module tb_gly_cmd;
         check(job_seq.accepted_kind == p.kind && job_trk.accepted_kind == p.kind, "accepted_kind");
       end
       if (!tb_busy) check(!job_seq.done && !job_trk.done, "done with no job");
+      check(!(job_seq.complete && !job_seq.done) && !(job_trk.complete && !job_trk.done),
+            "complete without done");
       if (tb_busy) check(!(owner_trk ? job_seq.done : job_trk.done), "done on the wrong port");
 
       // stop, seen by the block in this same clock
@@ -876,6 +885,7 @@ module tb_gly_cmd;
     int   target = done_count + 1;
     bit   trk = 1'($urandom_range(0, 1));
     bit   pulse = $urandom_range(0, 3) == 0;
+    bit   at_last = $urandom_range(0, 3) == 0;
     job_t j = random_job(1'b0, -1);
     if ($urandom_range(0, 1) == 1) begin
       cfg.pat_rd_cmd = 1'b1;
@@ -889,7 +899,16 @@ module tb_gly_cmd;
         guard++;
       end
     end
-    repeat ($urandom_range(0, 12)) @(negedge clk);
+    // a stop while the last command is presented still lets the job run to its end
+    if (at_last) begin
+      int guard = 0;
+      while (tb_busy && !(cmd_valid && expected.size() == 1) && guard < 400) begin
+        @(negedge clk);
+        guard++;
+      end
+    end else begin
+      repeat ($urandom_range(0, 12)) @(negedge clk);
+    end
     if (tb_busy) begin
       if (trk) job_trk.stop = 1'b1;
       else job_seq.stop = 1'b1;
@@ -1000,6 +1019,7 @@ module tb_gly_cmd;
     $display("gate read gaps checked %0d", gap_checks);
     $display("stops %0d with %0d precharges, stuck %0d, collisions %0d, resets in a job %0d",
              stops, stop_precharges, stuck_runs, collisions, resets_in_job);
+    $display("stopped jobs that still ran to their end %0d", stops_completed);
     $display("stops with a wait or reads ahead of the precharge %0d, precharge floors checked %0d",
              stops_held_back, stop_floor_checks);
 
@@ -1009,6 +1029,7 @@ module tb_gly_cmd;
     check(stops_held_back != 0 && stop_floor_checks != 0, "no stop precharge held back");
     check(stop_precharges != 0 && stuck_runs != 0 && collisions != 0 && resets_in_job != 0,
           "control coverage missing");
+    check(stops_completed != 0, "no stopped job ran to its end");
 
     if (errors == 0) $display("PASS tb_gly_cmd seed %0d cycles %0d", seed, cycle);
     else $fatal(1, "FAIL tb_gly_cmd with %0d errors", errors);

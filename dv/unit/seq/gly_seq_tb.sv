@@ -171,6 +171,7 @@ module gly_seq_tb
   trigger_e trigger;
   job_kind_e trigger_kind;
   int trigger_count;
+  int trigger_delay;
   bit abort_between;
   bit timeout_check;
   bit restore_check;
@@ -210,6 +211,9 @@ module gly_seq_tb
   int command_left;
   int command_index;
   job_kind_e command_kind;
+  logic command_cut;
+  bit command_exit;
+  int command_step;
   logic job_held;
   job_t job_seen;
   logic stop_seen;
@@ -257,6 +261,10 @@ module gly_seq_tb
   int unsigned settle_abort_cycle;
   logic settle_ended;
   logic settle_halted;
+  int exit_complete_serial;
+  bit rerun_due;
+  int rerun_serial;
+  job_t rerun_job;
   logic [RANK_W-1:0] rank_q;
   logic [PROG_IDX_W-1:0] index_q;
   step_type_e step_q;
@@ -289,6 +297,7 @@ module gly_seq_tb
   assign job.ready = !command_busy && !command_hold;
   assign job.busy = command_busy;
   assign job.done = command_busy && (command_left == 1);
+  assign job.complete = job.done && !command_cut;
   assign job.accepted = 1'b0;
   assign job.accepted_kind = CMD_WAIT;
   assign job.ledger_empty = issued.size() == 0;
@@ -331,16 +340,20 @@ module gly_seq_tb
 
   assign shw.ready = !shadow_stall || (cycle % 3 != 0);
 
-  // jobs left after a cleanup starts: the one presented and the step's exit range
+  // Jobs left after a cleanup starts: the one presented, then the step's exit
+  // range unless that range has run to its end by the time cleanup gets to it.
   function automatic void cleanup_jobs(bit in_step);
     job_t kept[$];
+    prog_entry_t entry;
     if (job.valid && expected.size() != 0) kept.push_back(expected.pop_front());
-    if (in_step && steps.size() != 0) begin
-      foreach (expected[i]) begin
-        if (expected[i].exit && expected[i].step == steps[0].serial) kept.push_back(expected[i]);
-      end
-    end
     expected = kept;
+    if (in_step && steps.size() != 0) begin
+      entry = cfg.prog[steps[0].index];
+      rerun_due = entry.exit_count != 0;
+      rerun_serial = steps[0].serial;
+      rerun_job = '{JOB_TABLE, int'(entry.exit_start), int'(entry.exit_count), steps[0].rank,
+                    steps[0].serial, 1'b0};
+    end
   endfunction
 
   // models and checks
@@ -351,6 +364,7 @@ module gly_seq_tb
 
     if (!rst_n) begin
       command_busy <= 1'b0;
+      command_cut <= 1'b0;
       command_left <= 0;
       issued.delete();
       compare_idle <= 1'b1;
@@ -462,6 +476,14 @@ module gly_seq_tb
       if (job.valid && !busy_q && !evt.busy) error("job presented while idle");
 
       if (job.valid && job.ready) begin
+        if (cleaning && expected.size() == 0 && rerun_due) begin
+          if (exit_complete_serial == rerun_serial) begin
+            error("exit range sent again after it had run to its end");
+          end else begin
+            expected.push_back(rerun_job);
+          end
+          rerun_due = 1'b0;
+        end
         if (issued.size() != 0) begin
           error($sformatf("job presented while %0d reads are not compared", issued.size()));
         end
@@ -469,6 +491,8 @@ module gly_seq_tb
           error($sformatf("unexpected job of kind %s", job.kind.name()));
         end else begin
           want = expected.pop_front();
+          command_exit <= want.exit;
+          command_step <= want.step;
           jobs_run++;
           if (job.kind != want.kind || int'(job.rank) != want.rank) begin
             error($sformatf(
@@ -532,6 +556,7 @@ module gly_seq_tb
         else if (job.kind == JOB_STROBE || job.kind == JOB_GATE) command_left <= int'(job.count);
         else command_left <= position_reads;
         stop_seen <= 1'b0;
+        command_cut <= 1'b0;
       end else if (command_busy) begin
         if (command_kind == JOB_TABLE ? table_read(
                 command_index
@@ -542,7 +567,11 @@ module gly_seq_tb
         command_left  <= command_left - 1;
         if (command_left == 1) command_busy <= 1'b0;
         // stop ends the job after the command in flight
-        if (job.stop && command_left > 2) command_left <= 2;
+        if (job.stop && command_left > 2) begin
+          command_left <= 2;
+          command_cut  <= 1'b1;
+        end
+        if (job.complete && command_exit) exit_complete_serial = command_step;
         if (job.stop) stop_seen <= 1'b1;
         if (cleaning && cycle == cleanup_cycle + 2 && command_left > 2 && !job.stop && !stop_seen) begin
           error("running job not stopped by the cleanup");
@@ -789,6 +818,9 @@ module gly_seq_tb
         if (issued.size() != 0) error("program ended before its reads were compared");
         if (job.valid || command_busy) error("program ended with a job running");
         if (evt.busy) error("program end while busy");
+        if (rerun_due && exit_complete_serial != rerun_serial)
+          error("exit range not run again after a stop part way");
+        rerun_due = 1'b0;
         cleaning <= 1'b0;
       end
       if (busy_q && !evt.busy && !evt.prog_end) error("busy fell without a program end");
@@ -990,6 +1022,7 @@ module gly_seq_tb
     trigger = TRIGGER_NONE;
     trigger_kind = JOB_TABLE;
     trigger_count = 1;
+    trigger_delay = 0;
     abort_between = 1'b0;
     timeout_check = 1'b0;
     restore_check = 1'b0;
@@ -1046,6 +1079,8 @@ module gly_seq_tb
     settle_cycle = 0;
     settle_abort_cycle = 0;
     abort_cycle = 0;
+    exit_complete_serial = -1;
+    rerun_due = 1'b0;
   endtask
 
   task automatic start_program();
@@ -1073,6 +1108,7 @@ module gly_seq_tb
       if (trigger_hit) begin
         trigger = TRIGGER_NONE;
         trigger_hit = 1'b0;
+        repeat (trigger_delay) @(negedge clk);
         pulse_abort();
       end
     end
@@ -1414,6 +1450,19 @@ module gly_seq_tb
     wait_program_end(1);
     if (settle_aborts != 1) error($sformatf("%0d settle aborts", settle_aborts));
     finish_run("abort_settle", 1);
+
+    // abort at each clock from the start of a five-entry exit range to well
+    // after its end, which is sent again only when it was stopped part way
+    for (int delay = 0; delay <= 10; delay++) begin
+      configure();
+      add_step(0, STEP_TABLE, 2, 1, 0, 0, 12, 5);
+      trigger = TRIGGER_JOB;
+      trigger_kind = JOB_TABLE;
+      trigger_count = 2;
+      trigger_delay = delay;
+      abort_kind = STEP_TABLE;
+      run_program($sformatf("abort_exit_delay%0d", delay));
+    end
 
     // abort while idle and during cleanup is ignored
     configure();
