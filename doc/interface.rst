@@ -93,7 +93,9 @@ Port             Dir  Width       Description
 ===============  ===  ==========  ======================================================
 
 A PRE with ``cmd_bank`` equal to 31 and ``cmd_col[10]`` set closes all banks of
-the rank. The port follows the usual ready/valid rule. A command is accepted
+the rank. In every PRE of the block the other bits of ``cmd_col`` are 0, and
+bit 10 is set only for a precharge of all banks.
+The port follows the usual ready/valid rule. A command is accepted
 in a cycle in which ``cmd_valid`` and ``cmd_ready`` are both 1, and that cycle
 is its acceptance clock. Once presented, a command and all its fields stay
 unchanged until accepted. It is never withdrawn, even by abort, timeout or a
@@ -382,6 +384,7 @@ command is accepted (or at once for ``WAIT``) the block waits ``WAIT`` clocks
 before it presents the next. ``PRE_ALL`` turns a PRE into a precharge of all
 banks. An ``RD`` from the table is not compared. An ``MRR`` is captured into
 ``MRR_VALUE``. A ``WR`` carries zero data.
+The ``COL`` field of a PRE entry is not used.
 
 Training traffic
 ~~~~~~~~~~~~~~~~
