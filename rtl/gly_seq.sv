@@ -764,9 +764,10 @@ module gly_seq
   assign win.pause = tracking && !track;
 
   assign trk.settle_start = settle_start_q;
-  // The stop reaches the tracking unit in the clock in which it is taken, so no
-  // vote job is requested after it. A settle that the tracking unit only starts
-  // in that clock is still idle there, so it gets the stop one clock later.
+  // The stop is handed over in the clock in which it is taken, because with a
+  // registered copy the tracking unit requests one more vote job. A settle that
+  // the tracking unit is told to start in that same clock is still idle there
+  // and gets the registered copy instead.
   assign trk.settle_abort = (handoff_abort && !settle_start_q) || settle_abort_q;
   assign trk.baseline = baseline_q;
   assign trk.baseline_rank = cur_rank;

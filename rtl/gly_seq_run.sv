@@ -116,10 +116,10 @@ module gly_seq_run
         job_exit <= exit_load;
       end
 
-      // The exit range counts as run from the clock after its last entry is
-      // taken, not after the job has drained, so a stop in between does not
-      // send it again. A last WAIT counts from its start, because a stop never
-      // cuts a WAIT short.
+      // The exit range is marked as run in the clock after its last entry is
+      // taken rather than once the job has drained, because a stop in between
+      // would send the range again. A last WAIT counts from its start, as a
+      // stop never cuts a started WAIT short.
       if (step_begin) begin
         exit_done <= 1'b0;
       end else if (job_exit && job.complete) begin
