@@ -622,7 +622,7 @@ module gly_seq
       lat_clear_q <= lat_clear;
       lat_finish_q <= lat_finish;
       settle_start_q <= trk_settle_start;
-      settle_abort_q <= enter_cleanup && (state == ST_SETTLE);
+      settle_abort_q <= handoff_abort && settle_start_q;
       baseline_q <= trk_baseline;
     end
   end
@@ -682,7 +682,7 @@ module gly_seq
       .clean_body(in_step && (state != ST_SETTLE)),
       .going_idle(next_state == ST_IDLE),
       .step_begin(state == ST_STEP),
-      .exit_finished((state == ST_JOB) && job_finished && (job_return == ST_POST)),
+      .exit_load(state == ST_EXIT),
       .exit_empty((state == ST_EXIT) && (entry.exit_count == '0)),
       .cleanup_timeout(cfg.cleanup_timeout),
       .cleaning(cleaning),
@@ -764,7 +764,11 @@ module gly_seq
   assign win.pause = tracking && !track;
 
   assign trk.settle_start = settle_start_q;
-  assign trk.settle_abort = settle_abort_q;
+  // The stop is handed over in the clock in which it is taken, because with a
+  // registered copy the tracking unit requests one more vote job. A settle that
+  // the tracking unit is told to start in that same clock is still idle there
+  // and gets the registered copy instead.
+  assign trk.settle_abort = (handoff_abort && !settle_start_q) || settle_abort_q;
   assign trk.baseline = baseline_q;
   assign trk.baseline_rank = cur_rank;
   assign trk.track = track;
