@@ -611,9 +611,14 @@ module gly_chk_order
     int previous[SLOTS];
     logic all_held;
     logic moved;
+    logic merged;
     int step_code;
 
-    if (have_position && counted && units != per_position)
+    // A fine search that starts on the half-UI code of every group shows no code
+    // change after the half-UI beat position, so the two merge into one.
+    merged = kind == int'(STEP_GATE) && beat_positions == 2 && fine_positions == 0 &&
+        units == 2 * per_position;
+    if (have_position && counted && units != per_position && !merged)
       fail($sformatf("%s position %0d ran %0d traffic commands, expected %0d", step_label(),
                      positions, units, per_position));
     for (int s = 0; s < slot_count; s++) previous[s] = position_sig[s];
@@ -696,13 +701,18 @@ module gly_chk_order
             fail($sformatf("%s first beat position met %s, expected one whole-UI code on every group",
                            step_label(), code < 0 ? "unequal receive-enable codes" : $sformatf(
                            "receive enable %0d", code)));
-        end else if (fine_positions == 0 && beat_positions == 1 && code == beat_base + UNIT / 2) begin
+        end else if (fine_positions == 0 && beat_positions == 1) begin
           beat_positions = 2;
-        end else if (fine_positions == 0 && beat_positions == 2 && code == beat_base + UNIT / 2 + 1)
-        begin
-          // the half-UI position was the first of the fine search
-          beat_positions = 1;
-          for (int g = 0; g < GROUPS; g++) fine_start[g] = beat_base + UNIT / 2;
+          if (code != beat_base + UNIT / 2)
+            fail($sformatf("%s second beat position met %s, expected the half-UI code %0d on every group",
+                           step_label(), code < 0 ? "unequal receive-enable codes" : $sformatf(
+                           "receive enable %0d", code), beat_base + UNIT / 2));
+        end else if (merged) begin
+          for (int g = 0; g < GROUPS; g++) begin
+            fine_start[g] = beat_base + UNIT / 2;
+            fine_moves[g] = 0;
+            fine_stopped[g] = 1'b0;
+          end
           fine_positions = 1;
           fine_position(previous, RE_TOP);
         end else begin

@@ -88,6 +88,7 @@ module gly_slice_model
 
   logic [31:0] lane_noise[LANES];
   logic [31:0] group_noise[GROUPS];
+  logic [31:0] dqs_noise[GROUPS];
 
   pending_t pending[$];
   feedback_t feedback[$];
@@ -151,6 +152,16 @@ module gly_slice_model
   function automatic longint group_jitter(int group);
     group_noise[group] = xorshift(group_noise[group]);
     return spread(group_noise[group], chan.jitter);
+  endfunction
+
+  // Edges lie on whole steps, so the floor of a sample's own draw decides its
+  // level exactly as the continuous draw would.
+  function automatic longint sample_jitter(int group);
+    longint draw;
+    if (chan.dqs_jitter <= 0.0) return 0;
+    dqs_noise[group] = xorshift(dqs_noise[group]);
+    draw = spread(dqs_noise[group], $rtoi(chan.dqs_jitter * JITTER_RES));
+    return floor_div(draw, JITTER_RES);
   endfunction
 
   // codes in fine steps
@@ -259,6 +270,8 @@ module gly_slice_model
     for (int g = 0; g < GROUPS; g++) begin
       group_noise[g] = 32'h7F4A_7C15 ^ (32'(g + 1) * 32'h0001_3579) ^ chan.seed;
       repeat (4) group_noise[g] = xorshift(group_noise[g]);
+      dqs_noise[g] = 32'h2545_F491 ^ (32'(g + 1) * 32'h0002_4681) ^ chan.seed;
+      repeat (4) dqs_noise[g] = xorshift(dqs_noise[g]);
     end
     for (int i = 0; i < NOISE_POOL; i++) begin
       for (int l = 0; l < LANES; l++) noise[i][l] = 16'(rng.next());
@@ -323,7 +336,7 @@ module gly_slice_model
     last  = floor_div(origin + toggle_end - phase, UNIT) + 1;
     if (!slot_ok(first) || !slot_ok(last)) return;
     for (longint beat = first; beat <= last; beat++) begin
-      position = beat * UNIT + phase - origin;
+      position = beat * UNIT + phase - origin + sample_jitter(group);
       if (position >= pre_length && position < toggle_end) begin
         put_dqs(group, beat, floor_div(position - pre_length, UNIT) % 2 == 0, DQS_TOGGLE);
       end else if (position >= 0 && position < pre_length) begin

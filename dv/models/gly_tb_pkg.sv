@@ -152,6 +152,9 @@ package gly_tb_pkg;
     int glitch_offset;
     int glitch_width;
 
+    // jitter of every rd_dqs sample on its own, on top of the burst's jitter
+    real dqs_jitter;
+
     // leveling feedback and oscillator
     int fb_delay;
     int fb_noise;
@@ -194,6 +197,7 @@ package gly_tb_pkg;
       glitch_offset = 3;
       glitch_width = unit / 2;
       seamless_dqs = 1;
+      dqs_jitter = 0.0;
       fb_delay = 8;
       fb_noise = 2;
       osc_per_step = 4.0;

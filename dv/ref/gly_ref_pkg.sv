@@ -177,6 +177,98 @@ package gly_ref_pkg;
     return best;
   endfunction
 
+  // write leveling and gate edges
+
+  // Counted rising edge of a sweep of votes nearest the centre, the lower code
+  // on a tie. Returns -1 when no edge counts.
+  function automatic int edge_choice(input bit votes[], input int start, input int centre,
+                                     input int stable);
+    int best;
+    int runs;
+    if (stable < 1) stable = 1;
+    best = -1;
+    for (int i = stable; i < votes.size(); i++) begin
+      bit quiet;
+      int ones;
+      int zeros;
+      bit counted;
+      if (!votes[i]) continue;
+      quiet = 1;
+      for (int k = i - stable; k < i; k++) if (votes[k]) quiet = 0;
+      if (!quiet) continue;
+      ones = 0;
+      zeros = 0;
+      counted = 0;
+      for (int k = i; k < votes.size(); k++) begin
+        if (votes[k]) begin
+          ones++;
+          zeros = 0;
+        end else begin
+          zeros++;
+          ones = 0;
+        end
+        if (ones == stable) begin
+          counted = 1;
+          break;
+        end
+        if (zeros == stable) break;
+      end
+      if (!counted) continue;
+      runs = start + i;
+      if (best < 0) best = runs;
+      else if ((runs > centre ? runs - centre : centre - runs) <
+               (best > centre ? best - centre : centre - best))
+        best = runs;
+    end
+    return best;
+  endfunction
+
+  // Lowest offset at which a gate window holds the pattern, -1 for none.
+  function automatic int gate_offset(bit [31:0] window, bit [31:0] pattern, int length);
+    if (length < 1 || length > 32) return -1;
+    if ((pattern & ((length == 32) ? 32'hFFFF_FFFF : ((32'h1 << length) - 1))) == 0) return -1;
+    for (int offset = 0; offset <= 32 - length; offset++) begin
+      bit same;
+      same = 1;
+      for (int b = 0; b < length; b++) if (window[offset+b] != pattern[b]) same = 0;
+      if (same) return offset;
+    end
+    return -1;
+  endfunction
+
+  // Offset of a clean phase, -1 when the phase is not clean. Every read must
+  // equal the first read up to the end of the first read's match.
+  function automatic int gate_clean_offset(input bit [31:0] windows[], input bit [31:0] pattern,
+                                           input int length);
+    int offset;
+    if (windows.size() == 0) return -1;
+    offset = gate_offset(windows[0], pattern, length);
+    if (offset < 0) return -1;
+    foreach (windows[i])
+      for (int b = 0; b < offset + length; b++) if (windows[i][b] != windows[0][b]) return -1;
+    return offset;
+  endfunction
+
+  function automatic int gate_first_rise(bit [31:0] pattern, int length);
+    for (int b = 0; b < length && b < 32; b++) if (pattern[b]) return b;
+    return -1;
+  endfunction
+
+  // Centre of the fine search from the two beat phases, the lower one kept
+  // and phase 0 on a tie. Returns -1 when neither phase is clean.
+  function automatic int gate_centre(int offset_zero, int offset_half, int base, int first_rise,
+                                     int fine_w);
+    int unit;
+    int zero;
+    int half;
+    unit = 1 << fine_w;
+    zero = (base + offset_zero + first_rise) * unit - unit / 2;
+    half = (base + offset_half + first_rise) * unit;
+    if (offset_zero >= 0 && (offset_half < 0 || zero <= half)) return zero;
+    if (offset_half >= 0) return half;
+    return -1;
+  endfunction
+
   // latency
 
   function automatic int phase_code(int phase, int fine_w);
@@ -639,6 +731,9 @@ package gly_ref_pkg;
           end
           if (!entry.pre_all && command.bank != entry.bank) begin
             fail($sformatf("%s: PRE bank %0d, table bank %0d", where, command.bank, entry.bank));
+          end
+          if (!entry.pre_all && command.col[10]) begin
+            fail($sformatf("%s: PRE col %03x without PRE_ALL closes all banks", where, command.col));
           end
         end
         4: begin

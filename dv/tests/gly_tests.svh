@@ -643,6 +643,7 @@
   `include "t_restart.svh"
   `include "t_stop.svh"
   `include "t_ramp.svh"
+  `include "t_fixes.svh"
 
   // Every class of tests runs in its own process. Verilator emits each process as
   // one C++ function, and a single process holding every test made one file that
@@ -883,6 +884,25 @@
       "track_restart_slow": t_track_restart_slow();
       "track_late_grant": t_track_late_grant();
       "track_traffic_mix": t_track_traffic_mix();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+`endif
+
+`ifndef GLY_TRAINING_ONLY
+  // short preamble, table precharge, stops of settle and exit ranges
+  initial begin : fix_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "gate_short_preamble": t_gate_short_preamble(test_name, 2);
+      "gate_short_preamble_one_read": t_gate_short_preamble(test_name, 1);
+      "table_precharge": t_table_precharge();
+      "settle_stop_reads": t_settle_stop_reads();
+      "abort_exit_range": t_abort_exit_range();
       default: ran = 0;
     endcase
     test_class_end(ran);
