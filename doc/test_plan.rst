@@ -54,6 +54,10 @@ Exact predictions are made wherever the rule is deterministic:
   eye, and the passes of every sweep position (command types, rank, bank,
   row, column sequence and pass count)
 * the layout of the result and eye-map words
+* the result of a gate step from the DQS windows of its reads at the ports:
+  the clean phases and their offsets, the kept phase and its window of the
+  fine search, the counted edge and the final receive-enable code or the
+  group's failure
 
 Tolerance predictions are made against the channel truth. A read centre
 must lie within 2 fine steps and a write centre within 3 fine steps of the
@@ -156,8 +160,8 @@ and is counted into the test result.
        at most 16 positions and then walks, and the point ends at the
        position at which every lane has finished. Leveling runs four coarse
        positions at ``k * 2^FINE_W``, then the mid range, then the fine
-       search. The gate step runs a whole-UI beat position, an optional
-       half-UI one, then the fine search. In a fine search every group that
+       search. The gate step runs a whole-UI beat position, then a half-UI
+       one, then the fine search. In a fine search every group that
        moves goes up one code per position from a start on the half-UI grid
        (or 0), never moves again once it stops, and moves ``2^(FINE_W+1)``
        times unless its window is clipped at 0 or at the top of the range,

@@ -267,6 +267,7 @@ Field                     Meaning                                    Default
 ``glitch_offset``         glitch start in beats before the preamble  3
 ``glitch_width``          glitch width                               0.5 UI
 ``seamless_dqs``          no preamble between back-to-back reads     1
+``dqs_jitter``            jitter of each DQS sample on its own       0
 ``fb_delay``              leveling feedback delay in clocks          8
 ``fb_noise``              noisy band around a feedback transition    2
 ``fb_stuck``              feedback held at 0 or 1, -1 for none       -1
@@ -355,6 +356,10 @@ steps. It carries ``pre_pattern`` for ``pre_beats`` beats, then 16 toggles
 starting high, and is low elsewhere. With ``glitch`` set, a high pulse of
 ``glitch_width`` starts ``glitch_offset`` beats before the preamble. Sample
 ``rd_dqs[g][b]`` is taken ``re_fine`` steps after core beat ``b``.
+With ``dqs_jitter`` set, every sample is also moved on its own, by a draw
+within ``±dqs_jitter`` steps (in 1/64 of a step) from a separate generator of
+the group. Samples that close to an edge then differ from read to read, and
+from bit to bit of one burst.
 
 A DDR5 DRAM drives back-to-back reads without a preamble between them, and
 the model does the same by default (``seamless_dqs`` set). Where a later

@@ -1,5 +1,5 @@
   localparam int FIX_GATE_READS_MAX = 4096;
-  localparam int FIX_GATE_CHANNELS = 4;
+  localparam int FIX_GATE_CHANNELS = 8;
   localparam int FIX_GATE_FRACTION = 16;
   localparam int FIX_GATE_STABLE = 5;
   localparam int FIX_GATE_LENGTH = 8;
@@ -53,7 +53,8 @@
   endtask
 
   // Expected receive-enable code of every group of one rank, from the windows
-  // that the gate reads carried. A failed group expects -1.
+  // that the gate reads carried. A failed group expects -1, and a group whose
+  // reads met other codes than the rule's has no prediction (-2).
   function automatic void fix_gate_predict(int rank, int reads, int fraction, bit [31:0] pattern,
                                            string what, output int expected[GROUPS],
                                            output int clean_zero, output int clean_half);
@@ -98,9 +99,11 @@
           tb_error($sformatf("%s rank %0d group %0d: beat reads at codes %0d and %0d, expected %0d and %0d",
                              what, rank, g, fix_gate_code[index[k]][g],
                              fix_gate_code[index[reads+k]][g], base * UNIT, base * UNIT + UNIT / 2));
-          return;
+          expected[g] = -2;
+          break;
         end
       end
+      if (expected[g] == -2) continue;
       offset_zero = gly_ref_pkg::gate_clean_offset(zero, pattern, FIX_GATE_LENGTH);
       offset_half = gly_ref_pkg::gate_clean_offset(half, pattern, FIX_GATE_LENGTH);
       if (offset_zero >= 0) clean_zero++;
@@ -116,7 +119,8 @@
       if (fine_reads < (high - low + 1) * reads) begin
         tb_error($sformatf("%s rank %0d group %0d: %0d fine reads, the window from %0d to %0d needs %0d",
                            what, rank, g, fine_reads, low, high, (high - low + 1) * reads));
-        return;
+        expected[g] = -2;
+        continue;
       end
       for (int position = 0; position <= high - low; position++) begin
         ones = 0;
@@ -127,13 +131,15 @@
             tb_error($sformatf("%s rank %0d group %0d: fine position %0d at code %0d, expected %0d (centre %0d)",
                                what, rank, g, position, fix_gate_code[read][g], low + position,
                                centre));
-            return;
+            expected[g] = -2;
           end
           bit_index = (low + position) / UNIT - base;
           if (bit_index >= 0 && bit_index < 32 && fix_gate_window[read][g][bit_index]) ones++;
         end
         votes[position] = 2 * ones > reads;
+        if (expected[g] == -2) break;
       end
+      if (expected[g] == -2) continue;
       edge_code = gly_ref_pkg::edge_choice(votes, low, centre, FIX_GATE_STABLE);
       if (edge_code < 0) continue;
       expected[g] = (edge_code > fraction) ? edge_code - fraction : 0;
@@ -210,7 +216,7 @@
           code = port_re(r, g);
 
           // reference model from the windows at the ports
-          if (expected[g] < 0 && !failed[g])
+          if (expected[g] == -1 && !failed[g])
             tb_error($sformatf("%s channel %0d rank %0d group %0d: receive enable %0d, windows give no gate",
                                name, channel, r, g, code));
           if (expected[g] >= 0 && (failed[g] || code != expected[g]))
@@ -510,10 +516,14 @@
   // Cleanup runs an exit range again only when it was stopped part way.
   task automatic t_abort_exit_range();
     localparam int OFFSETS = 28;
+    localparam int PRESSED = 8;
+    int offset;
     longint unsigned start_done;
     longint unsigned abort_done;
-    longint unsigned first_mr2;
-    longint unsigned first_mr25;
+    longint unsigned accepted_mr2;
+    longint unsigned accepted_mr25;
+    longint unsigned presented_mr2;
+    longint unsigned presented_mr25;
     string mrw_order;
     int status;
     int classes[4];
@@ -534,56 +544,71 @@
     ver_load_cfg();
     classes = '{default: 0};
 
-    for (int offset = 0; offset <= OFFSETS; offset++) begin
+    // every offset with the port always ready, then a few under backpressure
+    for (int run = 0; run < OFFSETS + PRESSED; run++) begin
+      offset = (run < OFFSETS) ? run : run - OFFSETS;
       what = $sformatf("abort_exit_range offset %0d", offset);
-      if (offset == OFFSETS) begin
+      if (run >= OFFSETS) begin
         ver_backpressure();
         what = {what, " with backpressure"};
       end
       fix_cmd_clear();
       fix_start(4'b0001, 0, start_done);
-      repeat (offset % OFFSETS) @(posedge clk);
+      repeat (offset) @(posedge clk);
       fix_abort(4'b0001, 0, abort_done);
       fix_wait_idle(start_done, what);
 
       mrw_order = "";
-      first_mr2 = 0;
-      first_mr25 = 0;
+      accepted_mr2 = 0;
+      accepted_mr25 = 0;
+      presented_mr2 = 0;
+      presented_mr25 = 0;
       got = "";
       foreach (fix_accepted[i]) begin
         if (fix_accepted[i].cycle <= start_done || fix_accepted[i].kind != int'(CMD_MRW)) continue;
         mrw_order = {mrw_order, $sformatf("%0d ", fix_accepted[i].mr_addr)};
         got = {got, $sformatf(" MR%0d@%0d", fix_accepted[i].mr_addr, fix_accepted[i].cycle)};
-        if (fix_accepted[i].mr_addr == MR_LEVELING && first_mr2 == 0) first_mr2 = fix_accepted[i].cycle;
-        if (fix_accepted[i].mr_addr == MR_PAT_MODE && first_mr25 == 0)
-          first_mr25 = fix_accepted[i].cycle;
+        if (fix_accepted[i].mr_addr == MR_LEVELING && accepted_mr2 == 0)
+          accepted_mr2 = fix_accepted[i].cycle;
+        if (fix_accepted[i].mr_addr == MR_PAT_MODE && accepted_mr25 == 0)
+          accepted_mr25 = fix_accepted[i].cycle;
+      end
+      foreach (fix_presented[i]) begin
+        if (fix_presented[i].cycle <= start_done || fix_presented[i].kind != int'(CMD_MRW)) continue;
+        if (fix_presented[i].mr_addr == MR_LEVELING && presented_mr2 == 0)
+          presented_mr2 = fix_presented[i].cycle;
+        if (fix_presented[i].mr_addr == MR_PAT_MODE && presented_mr25 == 0)
+          presented_mr25 = fix_presented[i].cycle;
       end
 
       // The stop takes effect in the clock after the write. A last MRW accepted
-      // in that same clock is left open by the specification, so both outcomes
-      // pass, and so does a first MRW in that clock that cleanup counts as its own.
+      // in that same clock, or held across it by backpressure, is left open by
+      // the specification, so both outcomes pass. So does a first MRW in that
+      // clock or held across it, which cleanup may count as its own.
       ver_step_status(0, 0, status);
       if (status == int'(SST_NONE)) begin
         ok = mrw_order == "";
         classes[3]++;
       end else if (status == int'(SST_OK)) begin
-        ok = mrw_order == "2 25 " && first_mr25 <= abort_done + 1;
+        ok = mrw_order == "2 25 " && accepted_mr25 <= abort_done + 1;
         classes[0]++;
       end else if (status != int'(SST_ABORTED)) begin
         ok = 0;
-      end else if (first_mr25 != 0 && first_mr25 <= abort_done) begin
+      end else if (accepted_mr25 != 0 && accepted_mr25 <= abort_done) begin
         ok = mrw_order == "2 25 ";
         classes[0]++;
-      end else if (first_mr25 != 0 && first_mr25 == abort_done + 1) begin
+      end else if (presented_mr25 != 0 && presented_mr25 <= abort_done + 1) begin
         ok = mrw_order == "2 25 " || mrw_order == "2 25 2 25 ";
         classes[1]++;
-      end else if (first_mr2 != 0 && first_mr2 <= abort_done + 1) begin
-        ok = mrw_order == "2 2 25 " || (first_mr2 == abort_done + 1 && mrw_order == "2 25 ");
+      end else if (presented_mr2 != 0 && presented_mr2 <= abort_done + 1) begin
+        ok = mrw_order == "2 2 25 " || (accepted_mr2 >= abort_done + 1 && mrw_order == "2 25 ");
         classes[2]++;
       end else begin
         ok = mrw_order == "2 25 ";
         classes[3]++;
       end
+      $display("%s: START in clock %0d, ABORT in clock %0d, step status %0d, MRWs%s", what,
+               start_done, abort_done, status, got);
       if (!ok)
         tb_error($sformatf("%s: ABORT write completed in clock %0d, step status %0d, exit range MRWs%s",
                            what, abort_done, status, got));
@@ -591,6 +616,6 @@
     if (classes[0] == 0 || classes[2] == 0 || classes[3] == 0)
       tb_error($sformatf("abort_exit_range: runs per stop point %p, every point before, inside and after the exit range must be met",
                          classes));
-    ver_note = $sformatf("%0d runs: %0d stopped after the exit range, %0d with its last MRW in the stop clock, %0d inside it, %0d before it",
-                         OFFSETS + 1, classes[0], classes[1], classes[2], classes[3]);
+    ver_note = $sformatf("%0d runs: %0d stopped after the exit range, %0d with its last MRW in the stop clock or held across it, %0d inside it, %0d before it",
+                         OFFSETS + PRESSED, classes[0], classes[1], classes[2], classes[3]);
   endtask
