@@ -732,8 +732,9 @@ package gly_ref_pkg;
           if (!entry.pre_all && command.bank != entry.bank) begin
             fail($sformatf("%s: PRE bank %0d, table bank %0d", where, command.bank, entry.bank));
           end
-          if (!entry.pre_all && command.col[10]) begin
-            fail($sformatf("%s: PRE col %03x without PRE_ALL closes all banks", where, command.col));
+          if (command.col != (entry.pre_all ? 'h400 : 0)) begin
+            fail($sformatf("%s: PRE col %03x, expected %03x from PRE_ALL %0d", where, command.col,
+                           entry.pre_all ? 'h400 : 0, entry.pre_all));
           end
         end
         4: begin
@@ -856,6 +857,8 @@ package gly_ref_pkg;
           fail($sformatf(
                "%s: PRE bank %0d, expected %0d", where, commands[position].bank, cfg.train_bank));
         end
+        if (commands[position].col != 0)
+          fail($sformatf("%s: PRE col %03x, expected 0", where, commands[position].col));
         position++;
       end
       return position;

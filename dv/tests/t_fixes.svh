@@ -381,10 +381,10 @@
       foreach (fix_accepted[i]) begin
         if (fix_accepted[i].kind != int'(CMD_PRE)) continue;
         pres++;
-        if (fix_accepted[i].bank != 31 || ((fix_accepted[i].col >> 10) & 1) != pre_all)
-          tb_error($sformatf("table_precharge: PRE_ALL %0d presented as PRE bank %0d col 0x%03h at clock %0d, cmd_col[10] must be %0d",
+        if (fix_accepted[i].bank != 31 || fix_accepted[i].col != pre_all * 'h400)
+          tb_error($sformatf("table_precharge: PRE_ALL %0d presented as PRE bank %0d col 0x%03h at clock %0d, expected bank 31 col 0x%03h",
                              pre_all, fix_accepted[i].bank, fix_accepted[i].col,
-                             fix_accepted[i].cycle, pre_all));
+                             fix_accepted[i].cycle, pre_all * 'h400));
       end
       if (pres != RANKS)
         tb_error($sformatf("table_precharge: %0d PREs with PRE_ALL %0d, expected one per rank", pres,
