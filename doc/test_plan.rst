@@ -335,6 +335,12 @@ Main path and robustness
      - A read of ``ID`` starting in the first cycle after reset returns the
        ID without error. Codes at reset values. After reprogramming, a full
        rerun ends ``OK`` and meets the target.
+   * - ``table_precharge``
+     - Table entry 0 is a PRE to bank 31 with ``COL`` 0x400, first without
+       ``PRE_ALL`` and then with it, run by a table step on both ranks.
+     - The entry reads back as written. The PRE reaches the port with
+       ``cmd_bank`` 31 and ``cmd_col`` 0 without ``PRE_ALL`` and 0x400 with
+       it, once per rank.
    * - ``apb_regs``
      - Register accesses at reset, idle and busy.
      - Reset values (0 where the map gives none), read and write with
@@ -459,6 +465,21 @@ range for a feedback noise of 3 steps.
    * - ``gate_glitch``
      - A glitch before the true preamble.
      - The glitch is never taken, gate codes on target.
+   * - ``gate_short_preamble``, ``gate_short_preamble_one_read``
+     - DDR5's one-clock read preamble (``PRE_BEATS`` 2, DQS high for one UI
+       and low for one UI before the toggles) with the pattern 1, 0, 1, 0,
+       1, 0, 1, 0 (``PAT_LEN`` 8), ``FRACTION`` 16, ``GAP`` 1,
+       ``LVL_CFG.STABLE`` 5 and ``LATENCY`` at the channel's round trip.
+       Every group has a DQS offset between 0.97 and 0.99 UI and 2.5 steps
+       of jitter on each DQS sample, so every phase-0 sample lies within two
+       steps of a DQS edge. Eight channels on both ranks with ``READS`` 2,
+       or with ``READS`` 1 in the second test.
+     - Every group is either in ``GROUP_FAIL`` with its code from the step's
+       start, or has its receive-enable code within 3 steps of the
+       preamble's rising edge less ``FRACTION``. The reference model applies
+       the gate rules to the DQS windows seen at the ports, and the block
+       must match its beat codes, fine window, failures and final codes
+       exactly. The step ends ``ITEM_FAIL`` exactly when a group failed.
    * - ``centring_0`` to ``centring_9``
      - 40 seeded channels in the whole envelope (skews to 1.5 UI, group skew
        to 3 UI, eyes of 0.35 to 0.6 UI, jitter of 3 steps), full program on
@@ -717,6 +738,33 @@ Settle, hand-off and abort
        before the write, ``STATUS.DIRTY`` is clear, the step has moved at
        least one code from its start, and every lane result of an eye step
        is failed or centred on the lane's kept code.
+
+   * - ``settle_stop_reads``
+     - A table step and settle on rank 0 with ``SETTLE_CFG.ROUNDS`` 200 and
+       the port always ready, so settle's MRRs are accepted back to back.
+       ``CTRL.ABORT`` after 3, 10, 26, 41, 57 and 78 settle reads, and after 3
+       under backpressure. Then ``STEP_TIMEOUT`` set to the clocks from the
+       ``START`` write to settle's first read plus 6, 22 or 39.
+     - With ``W`` the clock in which the ``ABORT`` write completes, the step
+       ends in ``W + 1`` and no command is first presented after it. A
+       timeout ends settle no earlier than ``STEP_TIMEOUT`` clocks after the
+       table step's end and no later than ``STEP_TIMEOUT`` clocks after
+       settle's first read, and no command is first presented after the
+       clock in which it ends. ``LAST_STATUS`` ``ABORTED`` or ``TIMEOUT``.
+   * - ``abort_exit_range``
+     - One table step on rank 0 with a precharge of all banks as its entry
+       range and two MRWs with ``WAIT`` 0 (MR2 = 0, then MR25 = 0) as its
+       exit range. ``CTRL.ABORT`` is written 0 to 27 clocks after the
+       ``START`` write with the port always ready, and 0 to 7 clocks after
+       it under backpressure, one run per offset, each run started again
+       after the last one's cleanup.
+     - A range whose last MRW was accepted by ``W`` is not sent again. A
+       range stopped after its first MRW is sent again from its first entry,
+       and a range not yet begun is sent once by cleanup. An abort before
+       the step begins sends nothing. An MRW accepted in ``W + 1`` or held
+       across it by backpressure may count either way, because the
+       specification leaves that clock open. Runs that stop before, inside
+       and after the range must all occur.
 
 Restart, abort and meeting requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1125,7 +1173,8 @@ Design review cases
        ``timeout_vref``, ``abort_write``, ``abort_table`` to
        ``abort_write_eye``, ``abort_early``, ``abort_middle``,
        ``abort_exit``, ``abort_settle``, ``abort_settle_traffic``,
-       ``abort_track``, ``stop_precharge``
+       ``abort_track``, ``stop_precharge``, ``settle_stop_reads``,
+       ``abort_exit_range``
    * - R4
      - ``reset_mid_sweep``
    * - R8
