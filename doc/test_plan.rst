@@ -133,9 +133,9 @@ and is counted into the test result.
        clocks after the boundary. After ``TIMEOUT`` or ``ABORTED`` the block
        becomes idle or reports stuck within ``CLEANUP_TIMEOUT`` + 8 clocks,
        and stuck is never reported before ``CLEANUP_TIMEOUT``. An abort ends
-       the running step within 2 clocks of ``CTRL.ABORT`` reaching the
-       sequencer, and an accepted start raises ``STATUS.BUSY`` within 8
-       clocks.
+       the running step, or between steps the program, within 2 clocks of
+       ``CTRL.ABORT`` reaching the sequencer, and an accepted start raises
+       ``STATUS.BUSY`` within 8 clocks.
    * - ``gly_chk_order``
      - Order of the block's own work, from the ports alone: the command port,
        the update handshake, the code outputs, and APB as the testbench

@@ -146,6 +146,7 @@ bind gly_top gly_chk_progress u_chk_progress (
   .stuck(evt.stuck),
   .step_end(evt.step_end),
   .step_status(evt.step_status),
+  .ev_aborted(evt.ev_aborted),
   .ev_stuck(evt.ev_stuck)
 );
 

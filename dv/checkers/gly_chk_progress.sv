@@ -12,6 +12,7 @@ module gly_chk_progress
   input logic                stuck,
   input logic                step_end,
   input step_status_e        step_status,
+  input logic                ev_aborted,
   input logic                ev_stuck
 );
 
@@ -85,7 +86,8 @@ module gly_chk_progress
         abort_pending <= 1'b1;
         abort_count   <= 1;
       end
-      if (step_end || !busy) abort_pending <= 1'b0;
+      // An abort between steps ends the program with no step end.
+      if (step_end || ev_aborted || !busy) abort_pending <= 1'b0;
 
       case (phase)
         PH_IDLE: begin
@@ -137,7 +139,7 @@ module gly_chk_progress
   assign stuck_early_late = ev_stuck && ((phase != PH_CLEANUP)
       || (cleanup_count < longint'(cleanup_timeout))
       || (cleanup_count > longint'(cleanup_timeout) + CLEANUP_SLACK));
-  assign abort_late = abort_pending && !step_end && (abort_count == ABORT_SLACK + 1);
+  assign abort_late = abort_pending && !step_end && !ev_aborted && (abort_count == ABORT_SLACK + 1);
   assign start_late = start_pending && !busy && (start_count == START_SLACK + 1);
   assign status_missing = step_end && (step_status == SST_NONE);
 
