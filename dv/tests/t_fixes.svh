@@ -146,8 +146,7 @@
     end
   endfunction
 
-  // Gate training with DDR5's one-clock read preamble, groups with DQS edges
-  // next to every phase-0 sample.
+  // one-clock preamble, DQS edges next to every phase-0 sample
   task automatic t_gate_short_preamble(string name, int reads);
     gly_step_list_t steps;
     longint clocks;
@@ -352,7 +351,7 @@
     repeat (64) @(posedge clk);
   endtask
 
-  // A table PRE closes all banks only with PRE_ALL, whatever its BANK and COL.
+  // table PRE with and without PRE_ALL
   task automatic t_table_precharge();
     bit [31:0] words[3];
     int pres;
@@ -422,7 +421,7 @@
                          expected));
   endtask
 
-  // An abort or a timeout of settle stops its reads where the step ends.
+  // settle stopped by abort and by timeout
   task automatic t_settle_stop_reads();
     int offsets[6] = '{3, 10, 26, 41, 57, 78};
     int timeouts[3] = '{6, 22, 39};
@@ -446,8 +445,7 @@
     ver_load_cfg();
     lead = -1;
 
-    // aborts at several points of the back-to-back settle reads, the last one
-    // under backpressure
+    // aborts among back-to-back settle reads
     for (int run = 0; run <= $size(offsets); run++) begin
       what = $sformatf("settle_stop_reads abort after %0d reads",
                        offsets[run % $size(offsets)]);
@@ -513,7 +511,7 @@
                          $size(offsets) + 1, $size(timeouts), lead);
   endtask
 
-  // Cleanup runs an exit range again only when it was stopped part way.
+  // abort at every offset around the exit range
   task automatic t_abort_exit_range();
     localparam int OFFSETS = 28;
     localparam int PRESSED = 8;
