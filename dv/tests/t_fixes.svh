@@ -132,6 +132,7 @@
                                what, rank, g, position, fix_gate_code[read][g], low + position,
                                centre));
             expected[g] = -2;
+            break;
           end
           bit_index = (low + position) / UNIT - base;
           if (bit_index >= 0 && bit_index < 32 && fix_gate_window[read][g][bit_index]) ones++;
