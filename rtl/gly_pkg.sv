@@ -121,8 +121,7 @@ package gly_pkg;
     SST_ITEM_FAIL = 3'd2,
     SST_STEP_FAIL = 3'd3,
     SST_TIMEOUT = 3'd4,
-    SST_ABORTED = 3'd5,
-    SST_STUCK = 3'd6
+    SST_ABORTED = 3'd5
   } step_status_e;
 
   typedef enum logic [2:0] {

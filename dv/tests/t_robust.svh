@@ -326,8 +326,8 @@
     if (!word[0]) tb_error("stuck_cleanup: STATUS.BUSY fell while cleanup is stuck");
     if (!cmd_valid) tb_error("stuck_cleanup: the stalled command is no longer presented");
     ver_step_status(0, 1, status);
-    if (status != SST_TIMEOUT && status != SST_STUCK)
-      tb_error($sformatf("stuck_cleanup: step status %0d, expected TIMEOUT or STUCK", status));
+    if (status != SST_TIMEOUT)
+      tb_error($sformatf("stuck_cleanup: step status %0d, expected TIMEOUT", status));
     ver_expect_irq(3, 1, "stuck_cleanup TIMEOUT");
     ver_expect_irq(5, 1, "stuck_cleanup STUCK");
     ver_read(REG_CTRL, word);
