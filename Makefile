@@ -199,6 +199,13 @@ test:
 coverage:
 	@python3 scripts/coverage.py --build $(BUILD) --tests "$(TESTS)" --units "$(UNITS)" --known "$(KNOWN_FAIL)"
 
+# figures over further channels and ramp phases, outside the CI
+SWEEPS := centring centring-field tracking scenarios
+SWEEP_PARALLEL ?= 2
+.PHONY: $(addprefix sweep-,$(SWEEPS))
+$(addprefix sweep-,$(SWEEPS)): sweep-%: $(TB)
+	@python3 scripts/sweep.py $* --tb $(TB) --build $(BUILD) --parallel $(SWEEP_PARALLEL)
+
 # the proofs are single-threaded, so they run side by side
 formal:
 	$(MAKE) -C dv/formal -j $(JOBS)

@@ -961,6 +961,78 @@ Every case applies every check below.
    * - Abort ignored while idle, during cleanup and while tracking
      - "Timeout, abort and cleanup"
 
+Measurement sweeps
+------------------
+
+The sweep targets run tests of the list on further channels and ramp phases
+and print their figures. They are not part of the continuous integration. A
+run that misses a target still gives its figures, and a sweep fails only when
+a run leaves none to read. Every log is placed under ``build/sweep/<set>``,
+``SWEEP_PARALLEL`` (2 by default) sets the number of runs at a time, and
+``scripts/sweep.py <set> --report`` prints the tables again from the logs.
+
+The sweeps choose channels and ramps through plusargs. Without them every
+test runs as described above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Plusarg
+     - Tests
+     - Effect
+   * - ``+SEED=n``
+     - ``centring_0`` to ``centring_9``
+     - Channels ``40 * (n - 1) + 1`` to ``40 * n``. At the default seed the
+       ten tests hold channels 1 to 40.
+   * - ``+VREF_COUNT=n``, ``+VREF_NOMINAL=i``
+     - Tests with the full program
+     - ``n`` Vref points 3 codes apart with point ``i`` nominal. The
+       nominal point stays at code 64, as point 8 of the default list.
+   * - ``+CHANNEL=n``
+     - Tests that draw the tracking channel
+     - The channel is drawn from seed ``n``. The controller and the lane
+       patterns keep the run's seed.
+   * - ``+RAMP_DIR=-1``
+     - ``track_target``
+     - Falling ramp. The read and write skews are mirrored, so that every
+       centre keeps 104 steps above code 0.
+   * - ``+RAMP_DELAY=d``
+     - ``track_target``
+     - The ramp starts ``d`` clocks after hand-off, and its 400,000 clocks
+       are sampled from then on.
+   * - ``+RAMP_PHASE=p``
+     - ``track_target``
+     - Grants on the fixed 8,000-clock grid of the ramp tests, laid so that
+       the ramp starts ``p`` clocks after a slot, instead of grants at least
+       8,000 clocks apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Runs
+   * - ``make sweep-centring``
+     - ``centring_0`` to ``centring_5`` at seed 2 (channels 41 to 64).
+   * - ``make sweep-centring-field``
+     - The same channels with eight Vref points and point 5 nominal.
+       ``TRAFFIC.N`` 4, ``PASSES`` 3 and ``WINDOW.ERR_THRESH`` 0 are those
+       of the centring tests.
+   * - ``make sweep-tracking``
+     - ``track_target`` on channels 101 to 108, each with a rising and a
+       falling ramp. The delay (0 to 8,000 clocks) and the phase (0 to 7,999
+       clocks) of every run are drawn from a fixed seed and printed.
+   * - ``make sweep-scenarios``
+     - ``track_traffic_gap``, ``track_late_grant``, ``track_traffic_mix``
+       and ``track_ramp_late`` on channels 201 to 203.
+
+Each sweep prints one row per channel, or per run of a tracking test, with
+the worst read and write figure and for the centring tests the lane. For
+``track_ramp_late`` a row is one of its four ramps. The summary gives per
+scenario the least, median and worst magnitude over the rows and the number
+of rows over target (2 steps read and 3 write for centring, 3 for tracking).
+
 Cover points
 ------------
 

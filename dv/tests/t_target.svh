@@ -27,9 +27,17 @@
   // full program, sixteen Vref points
   task automatic target_program(int n, int passes);
     gly_step_list_t steps;
-    for (int p = 0; p < VREF_POINTS; p++) vref_points[p] = 7'(40 + 3 * p);
-    ver_setup(.n(n), .passes(passes), .vref_nominal(TARGET_VREF_NOMINAL),
-              .vref_count(VREF_POINTS));
+    int count;
+    int nominal;
+
+    // A shorter Vref list keeps the nominal point at the same code.
+    count = VREF_POINTS;
+    nominal = TARGET_VREF_NOMINAL;
+    void'($value$plusargs("VREF_COUNT=%d", count));
+    void'($value$plusargs("VREF_NOMINAL=%d", nominal));
+    for (int p = 0; p < VREF_POINTS; p++)
+      vref_points[p] = 7'(40 + 3 * (p + TARGET_VREF_NOMINAL - nominal));
+    ver_setup(.n(n), .passes(passes), .vref_nominal(nominal), .vref_count(count));
     for (int r = 0; r < RANKS; r++) ver_set_latency(r, 0);
     level_params();
     steps = '{STEP_TABLE, STEP_LATENCY, STEP_WLVL, STEP_GATE, STEP_READ_EYE, STEP_WRITE_EYE};
@@ -76,6 +84,30 @@
     end
   endtask
 
+  // worst lane of one kind over every rank, from the code ports
+  function automatic string target_worst_lane(int kind, target_figures_t figures);
+    int worst_rank;
+    int worst_lane;
+    real worst;
+    real miss;
+    worst_rank = 0;
+    worst_lane = 0;
+    worst = 0.0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (chan.dead[r][l]) continue;
+        miss = real'((kind == 1) ? port_wr(r, l) : port_rd(r, l)) -
+            ver_expected(r, kind, l, figures.latency[r]);
+        if (real_abs(miss) > real_abs(worst)) begin
+          worst = miss;
+          worst_rank = r;
+          worst_lane = l;
+        end
+      end
+    end
+    return $sformatf("rank %0d lane %0d %0.2f", worst_rank, worst_lane, worst);
+  endfunction
+
   function automatic string target_latencies(target_figures_t figures);
     string text;
     text = "";
@@ -119,6 +151,8 @@
       $display("centring: channel %0d: L %s, worst read %0.2f, write %0.2f, write DQS %0d, gate %0d, %0d misses, %0d clocks",
                channel_seed, target_latencies(figures), figures.read_worst, figures.write_worst,
                figures.wdqs_worst, figures.gate_worst, figures.misses, figures.clocks);
+      $display("centring: channel %0d: worst read at %s, write at %s", channel_seed,
+               target_worst_lane(0, figures), target_worst_lane(1, figures));
       if (figures.misses > 0) missed++;
       read_worst = worse(read_worst, figures.read_worst);
       write_worst = worse(write_worst, figures.write_worst);

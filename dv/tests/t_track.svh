@@ -531,19 +531,34 @@
   // trained centre past the range end. With a latency step the read skews are also
   // folded up from the bottom of the range, because lanes low in the range make the
   // alignment rule pick a beat early and every centre then lands a UI higher.
-  function automatic void track_channel(int headroom, int jitter, bit latency_step = 0);
+  function automatic void track_channel(int headroom, int jitter, bit latency_step = 0,
+                                       int direction = 1);
     int limit;
     int bottom;
+    int unsigned channel_seed;
+    if ($value$plusargs("CHANNEL=%d", channel_seed)) begin
+      chan = new(channel_seed, RANKS, GROUPS, GROUP_BITS, FINE_W);
+      u_ctrl.chan = chan;
+      u_dram.chan = chan;
+      u_slice.chan = chan;
+    end
     chan.randomize_target(1.5, 3.0, 0.35, 0.6, jitter);
     chan.fb_noise = chan.jitter;
     limit = CODE_TOP - chan.centre - headroom;
     bottom = -(3 * UNIT / 4);
+
+    // A falling ramp takes the mirror image of these skews, so that its
+    // headroom lies below the centre. The skews are drawn symmetric.
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) begin
+        chan.rd_skew[r][l] *= direction;
+        chan.wr_skew[r][l] *= direction;
         if (chan.rd_skew[r][l] > limit) chan.rd_skew[r][l] = -chan.rd_skew[r][l];
         if (chan.wr_skew[r][l] > limit) chan.wr_skew[r][l] = -chan.wr_skew[r][l];
         if (latency_step && chan.rd_skew[r][l] < bottom)
           chan.rd_skew[r][l] = bottom + (bottom - chan.rd_skew[r][l]) % (limit - bottom + 1);
+        chan.rd_skew[r][l] *= direction;
+        chan.wr_skew[r][l] *= direction;
       end
     end
   endfunction
@@ -741,8 +756,21 @@
     real channel_write;
     int over;
     int shorts;
+    int direction;
+    int delay;
+    int phase;
+    bit grid;
 
-    track_channel(TRACK_CLOCKS / 4000 + 4, jitter, 1);
+    // ramp direction, and a grant grid laid against the ramp start
+    direction = 1;
+    delay = 0;
+    void'($value$plusargs("RAMP_DIR=%d", direction));
+    void'($value$plusargs("RAMP_DELAY=%d", delay));
+    grid = $value$plusargs("RAMP_PHASE=%d", phase);
+    if (direction < 0) direction = -1;
+    else direction = 1;
+
+    track_channel(TRACK_CLOCKS / 4000 + 4, jitter, 1, direction);
     chan.integer_jitter = integer_jitter;
     max_cycles = 4_000_000;
     ver_backpressure();
@@ -753,9 +781,17 @@
     // the window rule is reported here, and fails only the ramp tests
     lag_fail_on = 0;
     lag_start_watch();
-    track_controller(TRACK_GRANT_PERIOD);
-    track_ramp(TRACK_RATE, TRACK_RATE);
-    lag_dir = 1;
+    if (grid) begin
+      phase = (phase % RAMP_GRID + RAMP_GRID) % RAMP_GRID;
+      ramp_grid(cycle + longint'((delay - phase + RAMP_GRID * (1 + delay / RAMP_GRID)) % RAMP_GRID));
+      $display("%s: ramp direction %0d, %0d clocks after hand-off and %0d clocks after a slot of the %0d-clock grid",
+               name, direction, delay, phase, RAMP_GRID);
+    end else begin
+      track_controller(TRACK_GRANT_PERIOD);
+    end
+    wait_clocks(delay);
+    track_ramp(direction * TRACK_RATE, direction * TRACK_RATE);
+    lag_dir = direction;
     lag_arm();
     track_clear();
     track_sampling = 1;
