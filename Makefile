@@ -202,9 +202,10 @@ coverage:
 # figures over further channels and ramp phases, outside the CI
 SWEEPS := centring centring-field tracking scenarios
 SWEEP_PARALLEL ?= 2
+SWEEP_OPTIONS ?=
 .PHONY: $(addprefix sweep-,$(SWEEPS))
 $(addprefix sweep-,$(SWEEPS)): sweep-%: $(TB)
-	@python3 scripts/sweep.py $* --tb $(TB) --build $(BUILD) --parallel $(SWEEP_PARALLEL)
+	@python3 scripts/sweep.py $* --tb $(TB) --build $(BUILD) --parallel $(SWEEP_PARALLEL) $(SWEEP_OPTIONS)
 
 # the proofs are single-threaded, so they run side by side
 formal:

@@ -968,8 +968,10 @@ The sweep targets run tests of the list on further channels and ramp phases
 and print their figures. They are not part of the continuous integration. A
 run that misses a target still gives its figures, and a sweep fails only when
 a run leaves none to read. Every log is placed under ``build/sweep/<set>``,
-``SWEEP_PARALLEL`` (2 by default) sets the number of runs at a time, and
-``scripts/sweep.py <set> --report`` prints the tables again from the logs.
+and ``SWEEP_PARALLEL`` (2 by default) sets the number of runs at a time. With
+``SWEEP_OPTIONS=--resume`` a run whose log holds a verdict of the same command
+on the same testbench is not repeated, and ``scripts/sweep.py <set> --report``
+prints the tables again from the logs.
 
 The sweeps choose channels and ramps through plusargs. Without them every
 test runs as described above.
@@ -1014,18 +1016,18 @@ test runs as described above.
    * - Target
      - Runs
    * - ``make sweep-centring``
-     - ``centring_0`` to ``centring_5`` at seed 2 (channels 41 to 64).
+     - ``centring_0`` to ``centring_9`` at seed 2 (channels 41 to 80).
    * - ``make sweep-centring-field``
      - The same channels with eight Vref points and point 5 nominal.
        ``TRAFFIC.N`` 4, ``PASSES`` 3 and ``WINDOW.ERR_THRESH`` 0 are those
        of the centring tests.
    * - ``make sweep-tracking``
-     - ``track_target`` on channels 101 to 108, each with a rising and a
+     - ``track_target`` on channels 101 to 116, each with a rising and a
        falling ramp. The delay (0 to 8,000 clocks) and the phase (0 to 7,999
        clocks) of every run are drawn from a fixed seed and printed.
    * - ``make sweep-scenarios``
      - ``track_traffic_gap``, ``track_late_grant``, ``track_traffic_mix``
-       and ``track_ramp_late`` on channels 201 to 203.
+       and ``track_ramp_late`` on channels 201 to 206.
 
 Each sweep prints one row per channel, or per run of a tracking test, with
 the worst read and write figure and for the centring tests the lane. For

@@ -12,20 +12,20 @@ READ_TARGET = 2.0
 WRITE_TARGET = 3.0
 TRACK_TARGET = 3.0
 
-# centring runs of four channels each, on the channels of SEED 2 (41 onwards)
+# centring runs of four channels each, on the channels of SEED 2 (41 to 80)
 CENTRING_SEED = 2
-CENTRING_RUNS = 6
+CENTRING_RUNS = 10
 
 # field settings: eight Vref points with point 5 nominal, the nominal code kept
 FIELD_ARGS = ["+VREF_COUNT=8", "+VREF_NOMINAL=5"]
 
 # track_target channels, each rising and falling, with a drawn delay and phase
-TRACK_CHANNELS = list(range(101, 109))
+TRACK_CHANNELS = list(range(101, 117))
 TRACK_DRAW_SEED = 5760
 GRID = 8000
 
 SCENARIO_TESTS = ["track_traffic_gap", "track_late_grant", "track_traffic_mix", "track_ramp_late"]
-SCENARIO_CHANNELS = [201, 202, 203]
+SCENARIO_CHANNELS = list(range(201, 207))
 
 
 class Run:
@@ -51,11 +51,11 @@ def centring_runs(field):
 # The first half covers every channel with alternating directions, so a sweep
 # cut short still holds both.
 def tracking_runs():
-    draw = random.Random(TRACK_DRAW_SEED)
     runs = []
     for half in range(2):
         for index, channel in enumerate(TRACK_CHANNELS):
             direction = 1 if (index + half) % 2 == 0 else -1
+            draw = random.Random(TRACK_DRAW_SEED * 1000 + 2 * channel + (direction > 0))
             delay = draw.randrange(0, GRID + 1)
             phase = draw.randrange(0, GRID)
             name = f"track_target_ch{channel}_{'up' if direction > 0 else 'down'}"
@@ -87,13 +87,20 @@ def verilator_seed(name):
     return int(text.split()[0]) % 65521 + 1
 
 
-def run_one(tb, folder, run):
+def run_one(tb, folder, run, resume):
     log = folder / f"{run.name}.log"
     command = [str(tb), f"+TEST={run.test}", "+verilator+rand+reset+2",
                f"+verilator+seed+{verilator_seed(run.name)}",
                f"+verilator+coverage+file+{folder / (run.name + '.dat')}"] + run.args
+    header = "# " + " ".join(command) + "\n"
+
+    # a finished run of the same command on the same testbench is kept
+    if resume and log.is_file() and log.stat().st_mtime > tb.stat().st_mtime:
+        text = log.read_text()
+        if text.startswith(header) and re.search(rf"^TEST {run.test} (PASSED|FAILED)", text, re.M):
+            return log
     with open(log, "w") as out:
-        out.write("# " + " ".join(command) + "\n")
+        out.write(header)
         out.flush()
         subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, check=False)
     return log
@@ -158,6 +165,7 @@ def main():
     parser.add_argument("--parallel", type=int, default=2)
     parser.add_argument("--runs", type=int, default=0, help="first runs of the set only")
     parser.add_argument("--report", action="store_true", help="read the logs of an earlier sweep")
+    parser.add_argument("--resume", action="store_true", help="keep finished runs of the same command")
     options = parser.parse_args()
 
     runs = SETS[options.set]()
@@ -174,7 +182,7 @@ def main():
         logs = [folder / f"{run.name}.log" for run in runs]
     else:
         with ThreadPoolExecutor(max_workers=options.parallel) as pool:
-            logs = list(pool.map(lambda run: run_one(tb, folder, run), runs))
+            logs = list(pool.map(lambda run: run_one(tb, folder, run, options.resume), runs))
 
     failed = 0
     centring = options.set.startswith("centring")
