@@ -113,7 +113,9 @@ def number(pattern, text):
     return float(found.group(1))
 
 
-# One row per channel or case: label, read, write, and the worst lanes if known.
+# One row per channel or case: label, read, write, worst lanes if known, and
+# whether it is over target. The tracking tests count their lanes over target
+# themselves, because a figure printed as 3.00 can lie above 3.
 def parse(run, text):
     verdict = re.search(rf"^TEST {run.test} (PASSED|FAILED)", text, re.M)
     if not verdict:
@@ -126,7 +128,8 @@ def parse(run, text):
                 r"^centring: channel (\d+): L .*?, worst read (-?[\d.]+), write (-?[\d.]+),", text, re.M):
             if channel not in lanes:
                 raise ValueError(f"channel {channel} has no worst-lane line")
-            rows.append((f"channel {channel}", float(read), float(write), lanes[channel]))
+            over = abs(float(read)) > READ_TARGET or abs(float(write)) > WRITE_TARGET
+            rows.append((f"channel {channel}", float(read), float(write), lanes[channel], over))
         if len(rows) != 4:
             raise ValueError(f"{len(rows)} channels found, 4 expected")
     elif run.test == "track_target":
@@ -136,19 +139,22 @@ def parse(run, text):
         if not re.search(r"^track_target: ramp direction", text, re.M):
             raise ValueError("the ramp placement was not printed")
         rows.append((run.label, number(r"worst read error (-?[\d.]+)", summary.group(1)),
-                     number(r"worst write error (-?[\d.]+)", summary.group(1)), ""))
+                     number(r"worst write error (-?[\d.]+)", summary.group(1)), "",
+                     number(r"(\d+) lanes over", summary.group(1)) > 0))
     elif run.test == "track_ramp_late":
-        cases = re.findall(r" phase (\d+) (rising|falling), read (-?[\d.]+) write (-?[\d.]+)", text)
+        cases = re.findall(r" phase (\d+) (rising|falling), read (-?[\d.]+) write (-?[\d.]+) "
+                           r"\((\d+) over", text)
         if len(cases) != 4:
             raise ValueError(f"{len(cases)} ramp cases found, 4 expected")
-        for phase, direction, read, write in cases:
-            rows.append((f"phase {phase} {direction}", float(read), float(write), ""))
+        for phase, direction, read, write, over in cases:
+            rows.append((f"phase {phase} {direction}", float(read), float(write), "", int(over) > 0))
     else:
         summary = re.search(rf"^SUMMARY {run.test}: (.*)$", text, re.M)
         if not summary:
             raise ValueError("no summary line")
         rows.append((run.test, number(r"worst read (-?[\d.]+)", summary.group(1)),
-                     number(r"write (-?[\d.]+), \d+ over", summary.group(1)), ""))
+                     number(r"write (-?[\d.]+), \d+ over", summary.group(1)), "",
+                     number(r"write -?[\d.]+, (\d+) over", summary.group(1)) > 0))
     run.rows = rows
 
 
@@ -197,7 +203,7 @@ def main():
             failed += 1
             print(f"{run.name:40} {'error':8} {problem}")
             continue
-        for label, read, write, lanes in run.rows:
+        for label, read, write, lanes, _ in run.rows:
             print(f"{run.name:40} {run.verdict:8} {label:36} {read:7.2f} {write:7.2f}  {lanes}")
         key = run.test if not centring else run.label
         if run.test == "track_target":
@@ -211,7 +217,7 @@ def main():
         rows = [row for run in members for row in run.rows]
         read = figures([row[1] for row in rows])
         write = figures([row[2] for row in rows])
-        over = sum(1 for row in rows if abs(row[1]) > read_limit or abs(row[2]) > write_limit)
+        over = sum(1 for row in rows if row[4])
         print(f"{key:30} {len(members):4} {len(rows):5}  {read[0]:6.2f} {read[1]:6.2f} {read[2]:7.2f}  "
               f"{write[0]:6.2f} {write[1]:6.2f} {write[2]:7.2f}  {over:4}")
     print(f"Cases over target (read {read_limit}, write {write_limit} fine steps) are counted per "
