@@ -123,7 +123,9 @@ def parse(run, text):
     run.verdict = verdict.group(1).lower()
     rows = []
     if run.test.startswith("centring_"):
-        lanes = dict(re.findall(r"^centring: channel (\d+): worst read at (.+)$", text, re.M))
+        lanes = {channel: f"read {read}, write {write}" for channel, read, write in re.findall(
+            r"^centring: channel (\d+): worst read at (rank \d+ lane \d+) \S+, "
+            r"write at (rank \d+ lane \d+) \S+$", text, re.M)}
         for channel, read, write in re.findall(
                 r"^centring: channel (\d+): L .*?, worst read (-?[\d.]+), write (-?[\d.]+),", text, re.M):
             if channel not in lanes:
