@@ -1022,7 +1022,7 @@ test runs as described above.
        ``TRAFFIC.N`` 4, ``PASSES`` 3 and ``WINDOW.ERR_THRESH`` 0 are those
        of the centring tests.
    * - ``make sweep-tracking``
-     - ``track_target`` on channels 101 to 116, each with a rising and a
+     - ``track_target`` on channels 101 to 124, each with a rising and a
        falling ramp. The delay (0 to 8,000 clocks) and the phase (0 to 7,999
        clocks) of every run are drawn from a fixed seed and printed.
    * - ``make sweep-scenarios``

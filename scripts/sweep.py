@@ -20,7 +20,7 @@ CENTRING_RUNS = 10
 FIELD_ARGS = ["+VREF_COUNT=8", "+VREF_NOMINAL=5"]
 
 # track_target channels, each rising and falling, with a drawn delay and phase
-TRACK_CHANNELS = list(range(101, 117))
+TRACK_CHANNELS = list(range(101, 125))
 TRACK_DRAW_SEED = 5760
 GRID = 8000
 
