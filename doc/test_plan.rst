@@ -998,7 +998,10 @@ test runs as described above.
    * - ``+RAMP_DIR=-1``
      - ``track_target``
      - Falling ramp. The read and write skews are mirrored, so that every
-       centre keeps 104 steps above code 0.
+       centre keeps 104 steps above code 0. Read lanes up to 0.75 UI above
+       the centre can then leave the alignment rule's prediction open by one
+       beat late, which the test reports as an error although the block
+       picks the channel's latency.
    * - ``+RAMP_DELAY=d``
      - ``track_target``
      - The ramp starts ``d`` clocks after hand-off, and its 400,000 clocks
