@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who worked
 concrete cases through it. A second reading of the plan and the requirements
 added the S rows, and a review of a tracking redesign the T rows (T6 and T7
-were found after that redesign was built). Each row gives the failing case,
+were found after that redesign was built). The F rows are faults found in
+the built design by cases from outside the project. Each row gives the failing case,
 its severity, the fix that the design carries (or why there is none), and the
 test or run that covers it. Test names are those of the top-level test list
 (``make test``) unless a make target is named.
@@ -273,3 +274,62 @@ test or run that covers it. Test names are those of the top-level test list
        jitter.
      - ``track_target_low_jitter``, ``track_osc_bound``, ``abort_settle``,
        ``track_restart_drain``, ``make unit-trk`` (``settle_ramp_1``)
+   * - F1
+     - Gate step with DDR5's one-clock read preamble and a toggling pattern
+       (1,0,1,0,...) on a group whose DQS edges sit within two fine steps of
+       the phase-0 samples: one wrong sample early in the first read moves its
+       lowest match two UI later, the second read agrees there, and the gate
+       lands two to six UI late with status OK.
+     - high
+     - A phase is clean only when every read equals the first in every window
+       bit up to the end of the match. Both beat phases always run, and a
+       group keeps the clean phase with the lower expected edge, because noise
+       near an edge can only move the match later.
+     - ``gate_short_preamble``, ``gate_short_preamble_one_read``,
+       ``make unit-lvl`` (``gate_toggle``)
+   * - F2
+     - A stop of tracking after which the drift has come to rest: the
+       restart advanced every phase by the kept rate over the stop, settle's
+       first window moved the codes eight steps, and codes led past the
+       detector's range were never taken back (one group ended 130 steps off).
+       A write count 32,768 clocks or more after the previous one corrected up
+       to three times its rate error.
+     - high
+     - A restart initialises both loops as a program's settle does (phase
+       from the active code, no rate), and a write count corrects at most its
+       own rate error after any gap.
+     - ``track_restart_hold``, ``track_stop``, ``abort_track``,
+       ``make unit-trk`` (``restart_still``)
+   * - F3
+     - A table PRE without ``PRE_ALL`` whose COL field holds bit 10 reached
+       the port as a precharge of all banks.
+     - medium
+     - A table PRE carries ``cmd_col`` 0 apart from bit 10, which follows
+       ``PRE_ALL``.
+     - ``table_precharge``, ``make unit-cmd``
+   * - F4
+     - An abort or timeout of settle reached the tracking unit a clock late,
+       so a new settle read was presented two clocks after the abort's write.
+     - medium
+     - The stop is handed to the tracking unit in the clock in which the
+       sequencer takes it.
+     - ``settle_stop_reads``, ``make unit-seq``
+   * - F5
+     - An abort within three clocks after an exit range's last command was
+       accepted found the range not yet done, so cleanup sent the whole range
+       again (a range that leaves a training mode, opens a row or captures an
+       MRR).
+     - medium
+     - A range counts as run to its end from the clock after its last
+       command's acceptance, through a completion pulse of the job port that a
+       stop never gives.
+     - ``abort_exit_range``, ``make unit-seq`` (``abort_exit_delay``)
+   * - F6
+     - The minimum port delays of the unit layouts (50 ps in and out) loosened
+       hold at every output by about 60 ps against a neighbour's flop that
+       captures the port directly.
+     - medium
+     - The minimum delays come from the fast library's flop: 32 ps
+       clock-to-output at the inputs and minus a 14 ps hold time at the
+       outputs.
+     - ``make pnr``
