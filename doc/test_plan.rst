@@ -630,7 +630,12 @@ target that the window applies must have been written no more than
 ``INTERVAL + RANKS * LANES + 16`` clocks before. The oscillator count in use
 for each rank stands for the middle of its oscillator wait, which must lie no
 more than ``PERIOD`` plus the longest set of one measurement per rank before
-the window opens.
+the window opens. A tracking run, from a hand-off to the clear of
+``CTRL.TRK_EN``, must hold at least one tracking window when its first
+tracking request rose earlier than the controller's longest grant wait plus
+one ``INTERVAL`` before the clear, or when the channel drifted by more than
+the tracking target during the run. A stop right after hand-off therefore
+needs no window.
 
 Settle, hand-off and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -786,7 +786,7 @@
     ver_read(REG_CTRL, word);
     if (word[3]) tb_error($sformatf("%s: CTRL 0x%08h, the refused START set TRK_EN", name, word));
     restart_expect_quiet({name, " after the stop"});
-    track_age_verdict(name);
+    track_age_verdict(name, clear_done);
 
     // APPLY and START while the restart settles
     ver_write(REG_IRQ_STATUS, 32'h1FF);

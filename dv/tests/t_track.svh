@@ -56,6 +56,11 @@
   bit track_age_on = 0;
   int track_age_misses = 0;
 
+  // the tracking run since the last hand-off
+  longint unsigned track_run_start = 0;
+  longint unsigned track_run_request = 0;
+  int track_run_windows = 0;
+
   // codes at the end of the first tracking window
   bit track_first_armed = 0;
   bit track_first_done = 0;
@@ -374,6 +379,7 @@
     longint age;
     longint unsigned stand;
     track_age_windows++;
+    track_run_windows++;
     track_target_age_limit = gly_ref_pkg::read_target_age_limit(TRACK_INTERVAL, RANKS, LANES);
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) track_rd_prev[r][l] = port_rd(r, l);
@@ -386,10 +392,34 @@
     end
   endfunction
 
-  function automatic void track_age_verdict(string what);
+  // Longest wait from a request to its grant under the controller's settings,
+  // with an interval of slack for the drain.
+  function automatic longint track_grant_wait();
+    longint spacing;
+    spacing = longint'(ctrl.grant_delay_max);
+    if (longint'(ctrl.grant_period) > spacing) spacing = longint'(ctrl.grant_period);
+    if (longint'(ctrl.grant_grid) > spacing) spacing = longint'(ctrl.grant_grid);
+    return spacing + longint'(ctrl.grant_late) + longint'(TRACK_INTERVAL);
+  endfunction
+
+  // A run is owed a window when its first tracking request had been up for the
+  // controller's longest grant wait before TRK_EN was cleared, or when the
+  // channel drifted past the tracking target during the run. A stop straight
+  // after hand-off owes none, and neither does a run under withheld grants.
+  function automatic void track_age_verdict(string what, longint unsigned stopped);
+    bit owed;
+    real read_moved;
+    real write_moved;
     if (!track_age_on) return;
     track_count_age_limit = longint'(TRACK_OSC_PERIOD) + track_set_longest;
-    if (track_age_windows == 0) tb_error($sformatf("%s: no tracking window to check ages at", what));
+    read_moved = real_abs(chan.rd_drift(stopped) - chan.rd_drift(track_run_start));
+    write_moved = real_abs(chan.wr_drift(stopped) - chan.wr_drift(track_run_start));
+    owed = track_run_request != 0 && longint'(stopped - track_run_request) > track_grant_wait();
+    if (read_moved > real'(TRACK_TOLERANCE) || write_moved > real'(TRACK_TOLERANCE)) owed = 1;
+    if (ctrl.withhold_grant) owed = 0;
+    if (owed && track_run_windows == 0)
+      tb_error($sformatf("%s: no tracking window to check ages at in the run from clock %0d, its first tracking request rose at %0d and TRK_EN was cleared at %0d",
+                         what, track_run_start, track_run_request, stopped));
     if (track_count_age_worst > track_count_age_limit)
       tb_error($sformatf("%s: the window at clock %0d used an oscillator count %0d clocks old, limit %0d (PERIOD and the longest set)",
                          what, track_count_age_when, track_count_age_worst, track_count_age_limit));
@@ -425,19 +455,36 @@
     bit window_q;
     bit tracking_q;
     bit busy_q;
+    bit tracking_run_q;
+    bit request_q;
     window_q = 0;
     tracking_q = 0;
     busy_q = 0;
+    tracking_run_q = 0;
+    request_q = 0;
     forever begin
       @(posedge clk);
       if (!rst_n) begin
         window_q = 0;
         busy_q = 0;
+        tracking_run_q = 0;
+        request_q = 0;
         continue;
       end
       if (dut.evt.busy && !busy_q) track_step_drift.delete();
       if (dut.evt.step_end) track_step_drift.push_back(chan.wr_drift(cycle));
       busy_q = dut.evt.busy;
+
+      // tracking run and its first request
+      if (dut.evt.tracking && !dut.evt.busy && !tracking_run_q) begin
+        track_run_start = cycle;
+        track_run_request = 0;
+        track_run_windows = 0;
+      end
+      tracking_run_q = dut.evt.tracking && !dut.evt.busy;
+      if (tracking_run_q && phyupd_req && !request_q && phyupd_type == 2'd1 && track_run_request == 0)
+        track_run_request = cycle;
+      request_q = phyupd_req;
       if (window_q && tracking_q && track_age_on) track_target_applied();
       if (dut.shw_trk.valid && dut.shw_trk.ready) begin
         track_shadow_write();
@@ -727,7 +774,7 @@
       end
     end while (word[1]);
     clocks = longint'(cycle - start);
-    track_age_verdict(what);
+    track_age_verdict(what, start);
   endtask
 
   task automatic t_track_target(string name, int jitter, bit integer_jitter = 0);
