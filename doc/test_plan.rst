@@ -592,6 +592,24 @@ range for a feedback noise of 3 steps.
        during the restart's settle.
      - Before and from the restart's hand-off on, 60,000 clocks each: the
        tracking target, the window rule and frozen offsets as above.
+   * - ``track_restart_hold``
+     - Table, read eye and write eye on both ranks with settle, on a channel
+       with eyes of 0.45 to 0.6 UI and 3 steps of jitter, the loop settings
+       of the specification's table, ``OSC_BOUND`` 0, controller traffic and
+       prompt grants. After hand-off the read and write centres rise one
+       step per 4,000 clocks for 40,000 clocks and then hold.
+       ``CTRL.TRK_EN`` is cleared as they come to rest and set again 45,000
+       clocks later. The ramp, the stop and the restart are repeated with a
+       stop of 65,000 clocks.
+     - Each restart passes through settle with a training window and
+       ``PROG_DONE``. ``SETTLE_OK`` and ``ITEM_FAIL`` agree, and
+       ``FAIL_INFO`` names step 0 when settle reports. From the restart's
+       hand-off, or from 10,000 clocks after it when settle reported, every
+       read and write code stays within the tracking target for 30,000
+       clocks. From the first hand-off to the end of the test no read or
+       write code lies outside its eye, sampled every 50 clocks. The mean
+       move of each rank's read codes in the first settle window of a
+       restart is printed.
    * - ``track_late_grant``
      - Grants on the grid and the ramp. Once every code takes the full limit,
        one slot is granted 1,000 clocks late, then the grid itself moves by

@@ -578,10 +578,11 @@
   // trained centre past the range end. With a latency step the read skews are also
   // folded up from the bottom of the range, because lanes low in the range make the
   // alignment rule pick a beat early and every centre then lands a UI higher.
-  function automatic void track_channel(int headroom, int jitter, bit latency_step = 0);
+  function automatic void track_channel(int headroom, int jitter, bit latency_step = 0,
+                                        real eye_min = 0.35);
     int limit;
     int bottom;
-    chan.randomize_target(1.5, 3.0, 0.35, 0.6, jitter);
+    chan.randomize_target(1.5, 3.0, eye_min, 0.6, jitter);
     chan.fb_noise = chan.jitter;
     limit = CODE_TOP - chan.centre - headroom;
     bottom = -(3 * UNIT / 4);
@@ -625,10 +626,11 @@
   endtask
 
   task automatic track_params(int kp_shift = 6, int ki_shift = TRACK_KI_SHIFT,
-                              int interval = TRACK_INTERVAL, int rounds = 16);
+                              int interval = TRACK_INTERVAL, int rounds = 16,
+                              int osc_bound = TRACK_OSC_BOUND);
     bit [31:0] loop;
     ver_write(REG_TRK_CFG, {16'(interval), 8'h0, 4'(ki_shift), 4'(kp_shift)});
-    ver_write(REG_TRK_PRED, {16'(TRACK_OSC_BOUND), 16'(TRACK_LEAD)});
+    ver_write(REG_TRK_PRED, {16'(osc_bound), 16'(TRACK_LEAD)});
     ver_write(REG_TRK_OSC, {16'(TRACK_OSC_WAIT), 16'(TRACK_OSC_PERIOD)});
     ver_write(REG_TRK_GAIN, 32'(16'(TRACK_GAIN)));
     ver_write(REG_SETTLE_CFG, 32'(8'(rounds)));
@@ -645,10 +647,10 @@
   endtask
 
   // leveling and gate preset
-  task automatic track_setup(int rounds = 16);
+  task automatic track_setup(int rounds = 16, int osc_bound = TRACK_OSC_BOUND);
     ver_setup(.n(4));
     level_params();
-    track_params(.rounds(rounds));
+    track_params(.rounds(rounds), .osc_bound(osc_bound));
     for (int r = 0; r < RANKS; r++) begin
       for (int g = 0; g < GROUPS; g++) begin
         ver_code_write(r, CODE_WDQS, g, chan.leveled_wdqs(r, g));
