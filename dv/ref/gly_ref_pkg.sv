@@ -266,13 +266,18 @@ package gly_ref_pkg;
   endfunction
 
   // Write-loop rate of one group after a count, in 2^-20 count per clock. A count
-  // 65535 clocks or more after the previous one leaves the rate.
+  // 65535 clocks or more after the previous one leaves the rate. A gap longer
+  // than 2^KI_SHIFT divides by the power of two at or above it instead, so one
+  // count never corrects more than its own rate error.
   function automatic longint osc_rate(longint rate, int count, int last, longint dt,
                                       int ki_shift);
     longint next;
     longint limit;
+    int shift;
     if (dt >= 65535) return rate;
-    next = rate + (((longint'(count - last) <<< 20) - rate * dt) >>> ki_shift);
+    shift = ki_shift;
+    while ((longint'(1) << shift) < dt) shift++;
+    next = rate + (((longint'(count - last) <<< 20) - rate * dt) >>> shift);
     limit = (longint'(1) << 19) - 1;
     if (next > limit) next = limit;
     if (next < -limit) next = -limit;
