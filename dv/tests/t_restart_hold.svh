@@ -14,6 +14,8 @@
   bit hold_eye_on = 0;
   bit hold_eye_running = 0;
   int hold_eye_misses = 0;
+  int hold_eye_lanes = 0;
+  bit hold_eye_seen[RANKS][LANES];
   real hold_eye_read_worst = 0.0;
   real hold_eye_write_worst = 0.0;
 
@@ -44,7 +46,10 @@
         if (write_share > hold_eye_write_worst) hold_eye_write_worst = write_share;
         if (read_share < 1.0 && write_share < 1.0) continue;
         hold_eye_misses++;
-        if (hold_eye_misses <= 8)
+        if (hold_eye_seen[r][l]) continue;
+        hold_eye_seen[r][l] = 1;
+        hold_eye_lanes++;
+        if (hold_eye_lanes <= 8)
           tb_error($sformatf("track_restart_hold rank %0d lane %0d: read code %0d (centre %0.2f, eye %0.2f) or write code %0d (centre %0.2f, eye %0.2f) outside its eye",
                              r, l, port_rd(r, l), track_read_expected(r, l),
                              chan.rd_width(r, l, port_vref(r, l / GROUP_BITS)), port_wr(r, l),
@@ -220,7 +225,7 @@
     end
     hold_eye_on = 0;
     track_stop(name, stop_clocks);
-    ver_note = $sformatf("prompt grants, jitter 3, eyes %0.2f to 0.6 UI:%s worst eye use read %0.2f write %0.2f of the half-width, %0d samples out of an eye, %s",
+    ver_note = $sformatf("prompt grants, jitter 3, eyes %0.2f to 0.6 UI:%s worst eye use read %0.2f write %0.2f of the half-width, %0d samples of %0d lanes out of an eye, %s",
                          HOLD_EYE_MIN, summary, hold_eye_read_worst, hold_eye_write_worst,
-                         hold_eye_misses, track_age_text());
+                         hold_eye_misses, hold_eye_lanes, track_age_text());
   endtask
