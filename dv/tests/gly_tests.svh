@@ -641,9 +641,9 @@
   `include "t_track.svh"
   `include "t_handoff.svh"
   `include "t_restart.svh"
+  `include "t_restart_hold.svh"
   `include "t_stop.svh"
   `include "t_ramp.svh"
-  `include "t_restart_hold.svh"
 
   // Every class of tests runs in its own process. Verilator emits each process as
   // one C++ function, and a single process holding every test made one file that
@@ -869,6 +869,19 @@
     test_class_end(ran);
   end
 
+  // restart after the drift has come to rest
+  initial begin : restart_hold_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "track_restart_hold": t_track_restart_hold();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
   // ramps against the grant grid, traffic gaps and late grants
   initial begin : ramp_tests
     bit ran;
@@ -884,19 +897,6 @@
       "track_restart_slow": t_track_restart_slow();
       "track_late_grant": t_track_late_grant();
       "track_traffic_mix": t_track_traffic_mix();
-      default: ran = 0;
-    endcase
-    test_class_end(ran);
-  end
-
-  // restart after the drift has come to rest
-  initial begin : restart_hold_tests
-    bit ran;
-    test_classes++;
-    wait (test_dispatch);
-    ran = 1;
-    case (test_name)
-      "track_restart_hold": t_track_restart_hold();
       default: ran = 0;
     endcase
     test_class_end(ran);
