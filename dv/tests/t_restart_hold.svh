@@ -22,7 +22,6 @@
   // read codes moved by the first training window of a restart
   bit hold_first_armed = 0;
   bit hold_first_done = 0;
-  longint unsigned hold_first_cycle = 0;
   int hold_first_codes[RANKS][LANES];
   real hold_first_move[RANKS];
 
@@ -61,7 +60,6 @@
   function automatic void hold_first_window();
     hold_first_armed = 0;
     hold_first_done = 1;
-    hold_first_cycle = cycle;
     for (int r = 0; r < RANKS; r++) begin
       int moved;
       moved = 0;
