@@ -631,7 +631,7 @@
     longint stop_clocks;
     longint unsigned slot;
 
-    ramp_train("track_restart_slow", 3);
+    ramp_train("track_restart_slow", 3, 80);
     ramp_grid(cycle + longint'(RAMP_GRID / 2));
     slot = ramp_slot_after(cycle);
     while (cycle < slot + longint'(RAMP_GRID / 4)) @(posedge clk);
