@@ -536,8 +536,8 @@ range for a feedback noise of 3 steps.
      - Codes within the centring target at hand-off, then the tracking target.
    * - ``track_stop``
      - Tracking under the ramp with grants every 8,000 clocks, stopped for
-       20,000 clocks while the ramp goes on, then restarted by setting
-       ``CTRL.TRK_EN``.
+       20,000 clocks, then restarted by setting ``CTRL.TRK_EN``. The ramp
+       holds from the stop and goes on from the restart's hand-off.
      - No code moves and no window while stopped. The restart passes through
        settle (``STATUS.BUSY``, ``TRK_STATUS`` state 2, a training window,
        ``PROG_DONE``). After the first tracking window every read and write
@@ -613,10 +613,29 @@ range for a feedback noise of 3 steps.
        before and during the gap are counted from the slice ports and printed.
    * - ``track_restart_slow``
      - Grants on the grid and the ramp, 60,000 clocks of tracking, then a stop
-       and a restart while the ramp goes on, with grants on the grid also
-       during the restart's settle.
+       over which the drift holds, and a restart with grants on the grid also
+       during its settle. At the hand-off the grid is laid again and the ramp
+       starts 2,000 clocks after a slot.
      - Before and from the restart's hand-off on, 60,000 clocks each: the
        tracking target, the window rule and frozen offsets as above.
+   * - ``track_restart_hold``
+     - Table, read eye and write eye on both ranks with settle, on a channel
+       with eyes of 0.45 to 0.6 UI and 3 steps of jitter, the loop settings
+       of the specification's table, ``OSC_BOUND`` 0, controller traffic and
+       prompt grants. After hand-off the read and write centres rise one
+       step per 4,000 clocks for 40,000 clocks and then hold.
+       ``CTRL.TRK_EN`` is cleared as they come to rest and set again 45,000
+       clocks later. The ramp, the stop and the restart are repeated with a
+       stop of 65,000 clocks.
+     - Each restart passes through settle with a training window and
+       ``PROG_DONE``. ``SETTLE_OK`` and ``ITEM_FAIL`` agree, and
+       ``FAIL_INFO`` names step 0 when settle reports. From the restart's
+       hand-off, or from 10,000 clocks after it when settle reported, every
+       read and write code stays within the tracking target for 30,000
+       clocks. From the first hand-off to the end of the test no read or
+       write code lies outside its eye, sampled every 50 clocks. The mean
+       move of each rank's read codes in the first settle window of a
+       restart is printed.
    * - ``track_late_grant``
      - Grants on the grid and the ramp. Once every code takes the full limit,
        one slot is granted 1,000 clocks late, then the grid itself moves by
@@ -655,7 +674,12 @@ target that the window applies must have been written no more than
 ``INTERVAL + RANKS * LANES + 16`` clocks before. The oscillator count in use
 for each rank stands for the middle of its oscillator wait, which must lie no
 more than ``PERIOD`` plus the longest set of one measurement per rank before
-the window opens.
+the window opens. A tracking run, from a hand-off to the clear of
+``CTRL.TRK_EN``, must hold at least one tracking window when its first
+tracking request rose earlier than the controller's longest grant wait plus
+one ``INTERVAL`` before the clear, or when the channel drifted by more than
+the tracking target during the run. A stop right after hand-off therefore
+needs no window.
 
 Settle, hand-off and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -771,7 +795,10 @@ Restart, abort and meeting requests
 
 These tests run the tracking-test channel with one step of jitter, controller
 traffic and grants every 8,000 clocks, under the read and write ramp of one
-step per 4,000 clocks once tracking runs. From the write that restarts
+step per 4,000 clocks once tracking runs. The ramp holds from every clear of
+``CTRL.TRK_EN`` and goes on from the next hand-off, because a restart learns
+the rates afresh and the tracking target after a restart is given for a drift
+that stopped with tracking. From the write that restarts
 tracking until the hand-off the controller grants at once, because settle
 needs a training window per round. Every restart is checked as in
 ``track_stop`` and also against its settle reads (rounds of passes of

@@ -641,6 +641,7 @@
   `include "t_track.svh"
   `include "t_handoff.svh"
   `include "t_restart.svh"
+  `include "t_restart_hold.svh"
   `include "t_stop.svh"
   `include "t_ramp.svh"
   `include "t_fixes.svh"
@@ -864,6 +865,19 @@
       "stop_precharge": t_stop_precharge();
       "stop_apply_withheld": t_stop_apply_withheld();
       "track_requests": t_track_requests();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  // restart after the drift has come to rest
+  initial begin : restart_hold_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "track_restart_hold": t_track_restart_hold();
       default: ran = 0;
     endcase
     test_class_end(ran);

@@ -422,6 +422,7 @@
       handoff_recording = 1;
       restart_record_settle = 1;
       ver_apb_timed(1'b1, REG_CTRL, stop_word, word, err, setup_cycle, clear_done);
+      track_drift_hold();
       ver_apb_timed(1'b1, REG_CTRL, stop_word | 32'h8, word, err, setup_cycle, set_done);
       met = restart_tracking_fall == 0;
       restart_prompt_grants();
@@ -760,6 +761,7 @@
       wait (phyupd_req && phyupd_ack && phyupd_type == 2'd1);
       restart_mark_now();
       ver_apb_timed(1'b1, REG_CTRL, stop_word, word, err, setup_cycle, clear_done);
+      track_drift_hold();
       landed = phyupd_req && phyupd_ack;
       if (err) tb_error($sformatf("%s: TRK_EN clear refused", name));
       ver_apb_timed(1'b1, REG_CTRL, start_word, word, start_err, setup_cycle, start_done);
@@ -786,7 +788,7 @@
     ver_read(REG_CTRL, word);
     if (word[3]) tb_error($sformatf("%s: CTRL 0x%08h, the refused START set TRK_EN", name, word));
     restart_expect_quiet({name, " after the stop"});
-    track_age_verdict(name);
+    track_age_verdict(name, clear_done);
 
     // APPLY and START while the restart settles
     ver_write(REG_IRQ_STATUS, 32'h1FF);
