@@ -536,8 +536,8 @@ range for a feedback noise of 3 steps.
      - Codes within the centring target at hand-off, then the tracking target.
    * - ``track_stop``
      - Tracking under the ramp with grants every 8,000 clocks, stopped for
-       20,000 clocks, then restarted by setting ``CTRL.TRK_EN``. The ramp
-       holds from the stop and goes on from the restart's hand-off.
+       20,000 clocks while the ramp goes on, then restarted by setting
+       ``CTRL.TRK_EN``.
      - No code moves and no window while stopped. The restart passes through
        settle (``STATUS.BUSY``, ``TRK_STATUS`` state 2, a training window,
        ``PROG_DONE``). After the first tracking window every read and write
@@ -613,9 +613,8 @@ range for a feedback noise of 3 steps.
        before and during the gap are counted from the slice ports and printed.
    * - ``track_restart_slow``
      - Grants on the grid and the ramp, 60,000 clocks of tracking, then a stop
-       over which the drift holds, and a restart with grants on the grid also
-       during its settle. At the hand-off the grid is laid again and the ramp
-       starts 2,000 clocks after a slot.
+       and a restart while the ramp goes on, with grants on the grid also
+       during the restart's settle.
      - Before and from the restart's hand-off on, 60,000 clocks each: the
        tracking target, the window rule and frozen offsets as above.
    * - ``track_restart_hold``
@@ -795,10 +794,7 @@ Restart, abort and meeting requests
 
 These tests run the tracking-test channel with one step of jitter, controller
 traffic and grants every 8,000 clocks, under the read and write ramp of one
-step per 4,000 clocks once tracking runs. The ramp holds from every clear of
-``CTRL.TRK_EN`` and goes on from the next hand-off, because a restart learns
-the rates afresh and the tracking target after a restart is given for a drift
-that stopped with tracking. From the write that restarts
+step per 4,000 clocks once tracking runs. From the write that restarts
 tracking until the hand-off the controller grants at once, because settle
 needs a training window per round. Every restart is checked as in
 ``track_stop`` and also against its settle reads (rounds of passes of

@@ -620,8 +620,8 @@
                          rates, gap_windows, gap_short, read_worst, write_worst, over, lag_text());
   endtask
 
-  // A restart of tracking with grants only on the grid, also during its
-  // settle. The ramp stops with tracking and starts again at the hand-off.
+  // A restart of tracking under the ramp with grants only on the grid, also
+  // during its settle.
   task automatic t_track_restart_slow();
     real read_worst;
     real write_worst;
@@ -631,18 +631,20 @@
     longint stop_clocks;
     longint unsigned slot;
 
+    // The ramp runs on through the restart's settle, about 70 steps in all.
     ramp_train("track_restart_slow", 3, 80);
     ramp_grid(cycle + longint'(RAMP_GRID / 2));
     slot = ramp_slot_after(cycle);
     while (cycle < slot + longint'(RAMP_GRID / 4)) @(posedge clk);
     ramp_begin(TRACK_RATE, RAMP_GRID / 4);
     ramp_case("track_restart_slow before", read_worst, write_worst, over, shorts);
+    chan.drift_stop = '1;
 
     track_stop("track_restart_slow", stop_clocks);
-    ramp_restart("track_restart_slow", TRACK_RATE, RAMP_GRID / 4, clocks);
+    ramp_restart("track_restart_slow", TRACK_RATE, -1, clocks);
     ramp_case("track_restart_slow after", read_worst, write_worst, over, shorts);
     track_stop("track_restart_slow again", stop_clocks);
-    ver_note = $sformatf("restart with grants every %0d clocks, hand-off %0d clocks after TRK_EN, then under the ramp worst read %0.2f write %0.2f, %0d over, %s",
+    ver_note = $sformatf("restart under the ramp with grants every %0d clocks, hand-off %0d clocks after TRK_EN, then worst read %0.2f write %0.2f, %0d over, %s",
                          RAMP_GRID, clocks, read_worst, write_worst, over, lag_text());
   endtask
 

@@ -422,7 +422,6 @@
       handoff_recording = 1;
       restart_record_settle = 1;
       ver_apb_timed(1'b1, REG_CTRL, stop_word, word, err, setup_cycle, clear_done);
-      track_drift_hold();
       ver_apb_timed(1'b1, REG_CTRL, stop_word | 32'h8, word, err, setup_cycle, set_done);
       met = restart_tracking_fall == 0;
       restart_prompt_grants();
@@ -761,7 +760,6 @@
       wait (phyupd_req && phyupd_ack && phyupd_type == 2'd1);
       restart_mark_now();
       ver_apb_timed(1'b1, REG_CTRL, stop_word, word, err, setup_cycle, clear_done);
-      track_drift_hold();
       landed = phyupd_req && phyupd_ack;
       if (err) tb_error($sformatf("%s: TRK_EN clear refused", name));
       ver_apb_timed(1'b1, REG_CTRL, start_word, word, start_err, setup_cycle, start_done);

@@ -60,7 +60,6 @@
   longint unsigned track_run_start = 0;
   longint unsigned track_run_request = 0;
   int track_run_windows = 0;
-  bit track_drift_held = 0;
 
   // codes at the end of the first tracking window
   bit track_first_armed = 0;
@@ -481,7 +480,6 @@
         track_run_start = cycle;
         track_run_request = 0;
         track_run_windows = 0;
-        if (track_drift_held) track_drift_resume();
       end
       tracking_run_q = dut.evt.tracking && !dut.evt.busy;
       if (tracking_run_q && phyupd_req && !request_q && phyupd_type == 2'd1 && track_run_request == 0)
@@ -777,30 +775,12 @@
     chan.drift_wr = write_rate;
   endfunction
 
-  // A running drift stops with tracking and goes on from the next hand-off at
-  // the same rates. A restart learns the rates afresh, and the target is only
-  // given for a restart over which the drift stopped.
-  function automatic void track_drift_hold();
-    if (chan.drift_stop <= cycle || (chan.drift_rd == 0.0 && chan.drift_wr == 0.0)) return;
-    chan.drift_stop = cycle;
-    track_drift_held = 1;
-  endfunction
-
-  function automatic void track_drift_resume();
-    track_drift_held = 0;
-    chan.drift_base_rd = chan.rd_drift(cycle);
-    chan.drift_base_wr = chan.wr_drift(cycle);
-    chan.drift_start = cycle;
-    chan.drift_stop = '1;
-  endfunction
-
   task automatic track_stop(string what, output longint clocks);
     bit [31:0] word;
     longint unsigned start;
     ver_read(REG_CTRL, word);
     ver_write(REG_CTRL, word & ~32'h0000_000F);
     start = cycle;
-    track_drift_hold();
     do begin
       ver_read(REG_STATUS, word);
       if (cycle - start > longint'(TRACK_STOP_BOUND)) begin
