@@ -32,36 +32,31 @@ tracking figures move by a fraction of a step with the timing of a run,
 and the same design met or missed the tracking target (``track_target``) in
 runs whose register writes differed by two.
 
-* ``track_ramp_handoff`` fails on ``read error``, ``at its first full window``
-  and ``no tracking window to check ages at``. Of the four ramps that start
-  at hand-off, 200, 2,000, 4,000 and 7,800 clocks after a grant slot, the
-  worst read errors are 3.01, 3.45, 4.06 and 4.00 steps (14, 5, 74 and 1
-  lanes over). A ramp that turns against the previous case's direction finds
-  the rate that the restart kept with the wrong sign, and settle's rounds
-  without rate learning are too few to turn it. The same lag fails the
-  frozen-offset check, which allows a read code to sit at most one step
-  behind the centre at its first full window (1.01 to 2.06 steps here). The
-  age check of the first ramp is judged straight after training, before any
-  tracking window, which is a defect of the test and not of the design.
+* ``track_ramp_handoff`` fails on ``read error`` and
+  ``at its first full window``. Each of the four ramps starts at the
+  hand-off of a restart, 200, 2,000, 4,000 and 7,800 clocks after a grant
+  slot, so the loop meets it with no rate. The worst read errors are 3.01,
+  2.45, 3.06 and 4.00 steps (11, 0, 45 and 1 lanes over). The lag at the
+  first saturated window freezes the read codes 1.01 to 2.01 steps behind
+  the centre, over the one step that the frozen-offset check allows.
 * ``track_ramp_handoff_mirror`` fails on ``read error``,
-  ``at its first full window``, ``toward a target`` and
-  ``no tracking window to check ages at``. The same ramps with the
-  directions swapped reach 3.01, 3.45, 3.06 and 4.00 steps (10, 4, 56 and 15
-  lanes over), with first-window offsets of 1.01 to 2.01 steps behind. In
+  ``at its first full window`` and ``toward a target``. The same ramps with
+  the directions swapped reach 3.01, 3.44, 3.06 and 3.00 steps (7, 2, 51 and
+  0 lanes over), with first-window offsets of 1.01 to 1.46 steps behind. In
   the first ramp one read code moved one step in a window whose centre, led
   by a grant interval, lay 3.00 steps away, where the test expects the full
   two. A code moves toward the design's own target by up to two steps, so
   that target lay one step from the code, short of the led centre by the
-  lag that gives the read error. The age check fails as in
-  ``track_ramp_handoff``.
+  lag that gives the read error.
 * ``track_ramp_late`` fails on ``read error``, ``at its first full window``
   and ``toward a target``. Ramps that start after 100,000 quiet clocks of
   tracking reach 3.00, 3.45, 3.05 and 3.00 steps of read error at the four
   phases (10, 3, 34 and 15 lanes over), with first-window offsets of 1.01 to
   1.46 steps behind. The read loop's budget of the first saturated window
   closes on average (0.74 step in the design description) but not for every
-  lane. One read code of the third ramp moved one step toward a centre 3.05
-  steps away, for the same reason.
+  lane. A read code that moves one step toward a centre 3.05 steps away, for
+  the same reason, is among the stems because it comes and goes with the
+  timing of a run.
 * ``track_ramp_late_mirror`` fails on ``read error``,
   ``at its first full window`` and ``toward a target``. The same ramps with
   the directions swapped reach 3.00, 2.45, 3.05 and 4.00 steps (14, 0, 26
@@ -84,31 +79,9 @@ runs whose register writes differed by two.
 * ``track_restart_slow`` fails on ``read error`` and
   ``at its first full window`` before its stop. Under the ramp the worst read
   error before the stop is 3.50 steps (4 lanes of rank 1, 1.51 steps behind
-  at their first full window). The restart itself converges with grants
-  every 8,000 clocks: settle hands over after 146,017 clocks and the worst
-  errors after it are 2.50 steps read and 1.50 write, with no lane over. In
-  a run whose setup had a read and a write of ``TRK_LOOP`` more, the test
-  passed.
-* ``track_stop`` fails on ``read error`` after its restart. On the channel
-  with one step of jitter rank 1 lanes 4 to 7 reach a read error of 3.05
-  steps (write 1.06). Before the stop the worst error is 2.55 steps, no lane
-  moves while tracking is stopped, and after the first window of the restart
-  the codes are within 0.98 step read and 1.02 write of the centre ``LEAD``
-  clocks ahead. Rank 1 group 1 keeps over the stop a rate 3.5 % above the
-  ramp (4,342 against 4,194 in units of 2^-24 step per clock), which the
-  restart keeps as specified. Its windows then leave its codes 2.86 to 3.05
-  steps ahead of the centre, still more than one step ahead just before the
-  next window, so every innovation of the group is dropped by the one-sided
-  rule for saturated collections and the rate stays wrong for about 67,000
-  clocks while the phase drifts 0.4 step ahead.
-* ``abort_track`` fails on ``read error`` after its restart. On the channel
-  with one step of jitter rank 1 lane 5 reaches a read error of 3.36 steps
-  at clock 236,900, for the same reason as ``track_stop`` (the same group and
-  kept rate). Its phase is 0.25 step ahead at hand-off, so its code lands one
-  step above its neighbours until the group is pulled in at clock 243,095.
-  Before the restart the worst errors are 2.52 steps read and write, and the
-  abort into a pending and into an open tracking window is ignored as
-  specified.
+  at their first full window). The restart under the running ramp, with
+  grants every 8,000 clocks, hands over after 146,017 clocks, and the worst
+  errors after it are 2.50 steps read and 2.50 write, with no lane over.
 
 
 Features not built
@@ -142,18 +115,33 @@ Missed targets
 --------------
 
 * Tracking error: the target is 3 fine steps under the ramp of one step
-  per 4,000 clocks with grants every 8,000 clocks. ``track_target`` met it
-  in the measured CI run and again with the one-sided rule for saturated
-  collections (worst read error 2.55 steps, write 1.55, no lane over). With
-  a read and a write of ``TRK_LOOP`` more in the tests' setup, which moves
-  the timing of the run, the same design missed it on four lanes of rank 1
-  (3.53 steps), so the tests write ``TRK_LOOP`` only on channels whose slope
-  differs from the reset value.
-  The loop's model (``scripts/read_loop_budget.py``) misses 3 steps on 46 of
-  1,920 lanes (worst 3.50), and the ramps that start at other phases
-  against the grant grid reach 3.0 to 4.06 steps (``track_ramp_handoff``,
-  ``track_ramp_late`` and their mirrors). The target is therefore not met
-  with margin.
+  per 4,000 clocks with grants every 8,000 clocks. ``track_target`` meets it
+  on its own channel (worst read error 2.55 steps, write 1.55, no lane
+  over), but not over channels and ramp phases. ``make sweep-tracking`` ran
+  ``track_target`` on 24 further channels, each with a rising and a falling
+  ramp that starts 0 to 8,000 clocks after hand-off at a drawn phase against
+  the grant grid: the worst read error was 2.38 to 4.47 steps (median 3.20
+  rising and 3.12 falling), over 3 steps in 31 of the 48 runs, and the write
+  error stayed within the target (worst 2.80). ``make sweep-scenarios`` ran
+  four scenarios on 6 further channels each, with the tests' own gap and
+  lateness: a traffic gap 2.50 to 3.51 steps (3 over), one late grant 2.75
+  to 3.76 (3 over), 80 % of the reads on rank 0 3.50 to 4.50 (6 over), and
+  ramps after 100,000 quiet clocks 2.46 to 4.01 (19 of 24 ramps over). These
+  sweeps ran on the design before the restart change, which none of their
+  runs uses. The loop's model (``scripts/read_loop_budget.py``) misses 3
+  steps on 46 of 1,920 lanes (worst 3.50). The cause is the lag of the
+  first saturated window after a ramp starts, which freezes codes 1 to 2
+  steps behind the centre.
+* Read centring: the target is 2 fine steps on every channel. The channel
+  model places every eye centre on a whole fine step, so its misses come in
+  whole steps, and over the ten centring tests and 40 further channels (each
+  with 16 Vref points and with 8, ``make sweep-centring`` and
+  ``make sweep-centring-field``) the worst read error is exactly 2.00 steps
+  and the worst write error 2.00. On channels whose centres lie between
+  codes, misses of 2.02 and 2.07 steps have been reported, because a centre
+  is taken as ``(LEFT + RIGHT + 1) >> 1`` from the edges of one noisy sweep
+  and keeps no margin under 3 steps of jitter. The target is therefore not
+  met with margin, and the model cannot show a miss under one step.
 * Clock: the default build meets 2.78 ns at the floorplan stage only, and
   routed timing exists for gly_seq and gly_lvl alone. The earlier layout of
   the whole top at the layout size met setup and hold after clock-tree
@@ -287,21 +275,25 @@ Weaknesses
   and 0.84 in 80, and the unit testbench gives ``settle_ramp_1`` 80 rounds
   for that reason. A phase that runs ahead of the centre while its code
   leads past the range is not corrected until the centre comes back within
-  one step of the code. In tracking on such a channel the lead of about 2.2
-  steps under the ramp keeps a group's codes past that range for most of
-  each interval, so a rate error kept over a restart is corrected slowly or
-  not at all (``track_stop``, ``abort_track``). The specification's loop
-  needs a detector range wider than the lead at one step of jitter, or
-  measurements taken where the code is near the centre.
+  one step of the code, so in tracking on such a channel a wrong rate is
+  corrected slowly or not at all. With one step of jitter and settle rounds
+  on the 8,000-clock grid under the ramp the loop model's settle rate
+  overshoots and its codes run ahead (+6.87 steps after 16 rounds), which no
+  test covers. Limiting the lead to the detector's range stops that in the
+  model (-0.13 step after 16 rounds, tracking unchanged) and is not built.
+* A restart starts both loops without a rate, so a drift that runs on
+  through a stop is learned again after it. The write loop's model puts the
+  worst write error after such a restart at 4.14 steps with settle's windows
+  on the 8,000-clock grid and 2.41 with prompt grants, and after a
+  65,535-clock stop under a running ramp the read model's rate overshoots to
+  about twice the ramp and hands codes over up to 2.4 steps ahead. The
+  restarts under a running ramp that the tests run stay within the target
+  (``track_restart_slow`` 2.50 read and write after its restart,
+  ``track_stop``, ``abort_track``, ``track_restart_drain``).
 * The first oscillator count after a baseline, when it comes less than
   65,535 clocks later, turns any shift since the baseline into rate, so a
   static shift of 4 steps moves rank 1's write codes 5 steps in
   ``settle_offset``.
-* Found by reasoning and not run: the write loop's rate update corrects
-  dt/2^KI_SHIFT of the rate error per count, so with ``KI_SHIFT`` 14 a count
-  32,768 to 65,534 clocks after the rank's previous one overshoots by up to
-  three times the error. A restart with a prompt settle after a stop of that
-  length, under drift that changed during the stop, is the case.
 * A count read through a lane outside its eye passes ``OSC_BOUND`` in most
   cases, and in settle its target is applied in full.
 * One run of ``bash .ci/run`` on a clean clone with 8 cores took 54 minutes
