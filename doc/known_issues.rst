@@ -140,8 +140,9 @@ Missed targets
   and the worst write error 2.00. On channels whose centres lie between
   codes, misses of 2.02 and 2.07 steps have been reported, because a centre
   is taken as ``(LEFT + RIGHT + 1) >> 1`` from the edges of one noisy sweep
-  and keeps no margin under 3 steps of jitter. The target is therefore not
-  met with margin, and the model cannot show a miss under one step.
+  and keeps no margin under 3 steps of jitter. The target is therefore
+  missed on such channels (worst 2.07 steps), and the model cannot show a
+  miss under one step.
 * Clock: the default build meets 2.78 ns at the floorplan stage only, and
   routed timing exists for gly_seq and gly_lvl alone. The earlier layout of
   the whole top at the layout size met setup and hold after clock-tree

@@ -34,16 +34,19 @@ only inside an update window that the controller grants.
   RAM wrappers, code readback and firmware code writes.
 - Step program for every enabled rank: table, latency (eight read-code phases),
   write leveling (coarse, then fine with a stable-run edge filter), receive
-  enable (full-pattern preamble search at two phases over reads spaced so that
-  each carries its preamble, then a fine edge search), read eye over a nominal
+  enable (full-pattern preamble search at two phases half a UI apart over
+  reads spaced so that each carries its preamble, a phase taken only where
+  every read agrees up to the end of the match, the clean phase with the
+  earlier edge kept, then a fine edge search), read eye over a nominal
   Vref point and a walk over the other points, in which lanes closed at the
   nominal point are found by a quarter-UI scan, with a per-group Vref choice,
   and write eye.
 - Step timeouts, abort, and a cleanup with its own bound that reports a
   stuck command port. Cleanup withdraws a window request that has not been
   acknowledged, firmware requests included, closes a row with the spacing of
-  the command table once every read has been compared, and restores the
-  swept codes of a step whose body had not ended.
+  the command table once every read has been compared, runs again an exit
+  range that was stopped before its last command was accepted, and restores
+  the swept codes of a step whose body had not ended.
 - Command issue at one command per cycle, training traffic, per-lane PRBS15
   write data with inversion, and a ledger of outstanding reads.
 - Compare of 1,280 read bits per clock in a three-stage pipeline against the
@@ -58,7 +61,8 @@ only inside an update window that the controller grants.
 - Settle of all ranks together before hand-off: a fixed number of rounds of
   the tracking read loop at full slew, one training window each, then a
   check of every live lane's averaged innovation. Its phases and rates go on
-  into tracking, and a restart of tracking goes through settle again.
+  into tracking. A restart of tracking goes through settle again, from the
+  active codes and without a rate, because drift over the stop is unknown.
 - Read tracking from edge votes on the controller's traffic. A lane is
   measured once its collection holds a fixed power-of-two number of votes,
   with the votes' age in the prediction. The phase is kept per lane and the
@@ -69,8 +73,8 @@ only inside an update window that the controller grants.
   lead and rounding, implausible counts discarded and reported. At most two
   fine steps per code per window. A stop of tracking withdraws an
   unacknowledged firmware request and ends without a grant.
-  The tracking target is met in some runs and missed by a fraction of a step
-  in others (see the results).
+  The tracking target is met on the test's own channel and missed on most
+  channels and ramp phases by up to 1.5 steps (see the results).
 
 The known-issues list (doc/known_issues.rst) names every feature not built yet,
 every failing test and every missed target.
