@@ -36,6 +36,7 @@
   real track_profile_write[$];
   bit track_watch_running = 0;
   int track_training_windows = 0;
+  int track_tracking_windows = 0;
   longint unsigned track_training_end = 0;
 
   // ages at tracking windows
@@ -498,6 +499,7 @@
       if (phyupd_req && phyupd_ack && !window_q) begin
         tracking_q = (phyupd_type == 2'd1);
         if (phyupd_type == 2'd0) track_training_windows++;
+        else track_tracking_windows++;
         if (tracking_q && track_fair_on) track_fair_open();
       end
       if (phyupd_req && phyupd_ack && !window_q && phyupd_type == 2'd1 && track_age_on)
@@ -1138,11 +1140,11 @@
     bit [31:0] state;
     bit busy_seen;
     longint unsigned start;
-    int training_windows;
+    int tracking_windows;
     ver_write(REG_IRQ_STATUS, 32'h1FF);
     track_first_done = 0;
     track_first_armed = 1;
-    training_windows = track_training_windows;
+    tracking_windows = track_tracking_windows;
     start = cycle;
     track_ctrl(ALL_RANKS, 1, 1, 0);
     settle_seen = 0;
@@ -1161,8 +1163,11 @@
     if (!settle_seen || !busy_seen)
       tb_error($sformatf("%s: the restart did not pass through settle (TRK_STATUS state 2 %0s, STATUS.BUSY %0s)",
                          what, settle_seen ? "seen" : "not seen", busy_seen ? "seen" : "not seen"));
-    if (track_training_windows == training_windows)
-      tb_error($sformatf("%s: no training window during the restart", what));
+    // A restart over which nothing drifted can hand over without moving a code,
+    // so it owes no window, but every window it opens is a training window.
+    if (track_tracking_windows != tracking_windows)
+      tb_error($sformatf("%s: %0d tracking windows during the restart's settle", what,
+                         track_tracking_windows - tracking_windows));
     ver_expect_irq(0, 1, $sformatf("%s PROG_DONE", what));
     ver_expect_irq(1, 0, $sformatf("%s settle ITEM_FAIL", what));
   endtask
