@@ -174,11 +174,15 @@ Weaknesses
   (``budget`` read 0x00240401, entry 4 with step 4 where entry 4 is a read
   eye). The specification does not say whether the fields of ``STATUS``
   change together, and the order checker accepts the type of either entry.
-* Six line points and five branch points of the design are reached by no
-  test, spread over gly_cmd, gly_eye, gly_lvl, gly_seq_settle, gly_trk and
-  gly_upd, and listed by ``make coverage`` in build/coverage. One is the
-  default arm of the hand-off state in gly_seq_settle, whose four states fill
-  their two bits.
+* Seventeen line points and eight branch points of the design are reached
+  by no test, and ``make coverage`` lists them in build/coverage. Nine are the
+  arms of the reciprocal table in gly_trk_pi, whose arms leave the function
+  by return (see the next item), and one is the default arm of the hand-off
+  state in gly_seq_settle, whose four states fill their two bits. The others
+  are in gly_cmd_gen, gly_eye_lane, gly_eye_vref, gly_lvl, gly_trk,
+  gly_trk_osc (a halt while the oscillator job waits or drains), gly_trk_pi
+  (the rounding toward a falling rate, which only the listed falling-ramp
+  tests and the sweeps reach), gly_trk_vote and gly_upd.
 * Verilator 5.052 does not count an arm that leaves a function by return.
   Such arms in gly_regs_cfg, gly_lvl and gly_upd are excluded from coverage,
   so their coverage is not measured.
