@@ -181,7 +181,7 @@ Weaknesses
   state in gly_seq_settle, whose four states fill their two bits. The others
   are in gly_cmd_gen, gly_eye_lane, gly_eye_vref, gly_lvl, gly_trk,
   gly_trk_osc (a halt while the oscillator job waits or drains), gly_trk_pi
-  (the arm that rounds a target down toward a falling rate), gly_trk_vote
+  (the limits of a target at the ends of its range), gly_trk_vote
   and gly_upd.
 * Verilator 5.052 does not count an arm that leaves a function by return.
   Such arms in gly_regs_cfg, gly_lvl and gly_upd are excluded from coverage,
