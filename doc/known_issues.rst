@@ -89,24 +89,27 @@ Features not built
 
 * ``make pnr`` lays out the eight units one at a time, each at the layout
   size (one rank of four groups of four bits) from the one configuration and
-  constraint file. Two units are finished and pass ``syn/check_pnr.sh``:
-  every net routed, no router DRC violation, and no negative setup or hold
-  slack at either corner (slack in ps).
+  constraint file. Two units are finished with the present design and
+  constraints and pass ``syn/check_pnr.sh``: every net routed, no router DRC
+  violation, and no negative setup or hold slack at either corner (slack in
+  ps).
 
   ========  =====  ==========  ================  ================  =====
   Unit      Cells  Area (um2)  Slow setup/hold   Fast setup/hold   Run
   ========  =====  ==========  ================  ================  =====
-  gly_seq   2,669  496         +718 / +62        +1,239 / +29      83 min
-  gly_lvl   8,005  1,219       +944 / +45        +1,368 / +20      115 min
+  gly_seq   2,622  476         +251 / +30        +502 / +17        14 min
+  gly_lvl   8,158  1,235       +838 / +40        +1,332 / +23      27 min
   ========  =====  ==========  ================  ================  =====
 
-  gly_upd (11,116 cells) meets timing after global routing (+203 ps setup
-  and +40 ps hold at the slow corner, +492 and +24 ps at the fast one) and
-  was stopped for time in detailed routing, with 4,677 violations after
-  the first pass. gly_cmd was stopped in global routing, and
-  gly_eye, gly_regs, gly_cmp and gly_trk have not been laid out with the
-  present settings. Each layout took one to two hours on two cores, beside
-  simulation jobs.
+  gly_seq's setup slack fell from +718 ps because the stop of settle now
+  reaches gly_trk in the clock in which the sequencer takes it, through the
+  step timer's compare and the cleanup entry. gly_upd was stopped twice by
+  the machine's out-of-memory killer in detailed routing, at 4.9 GB, while
+  testbench builds ran beside it; its earlier run met timing after global
+  routing (+203 ps setup and +40 ps hold at the slow corner). gly_trk and
+  gly_cmd were in detailed routing when these figures were taken, and
+  gly_eye, gly_regs and gly_cmp have not been laid out with the present
+  settings.
 * A unit has 3,900 to 5,200 port bits, most of them the configuration and
   code interfaces, and most without a load. Its die is sized for its pins,
   placed two tracks apart, so the cells fill a small part of the core.
@@ -143,8 +146,9 @@ Missed targets
   and keeps no margin under 3 steps of jitter. The target is therefore
   missed on such channels (worst 2.07 steps), and the model cannot show a
   miss under one step.
-* Clock: the default build meets 2.78 ns at the floorplan stage only, and
-  routed timing exists for gly_seq and gly_lvl alone. The earlier layout of
+* Clock: the default build meets 2.78 ns at the floorplan stage only (for
+  the design before the gate, restart and cleanup changes), and routed
+  timing exists for gly_seq and gly_lvl alone. The earlier layout of
   the whole top at the layout size met setup and hold after clock-tree
   synthesis, and after global routing missed hold by up to 2.6 ps at two
   inputs of an oscillator baseline memory macro at the fast corner. A unit
@@ -286,6 +290,10 @@ Weaknesses
   overshoots and its codes run ahead (+6.87 steps after 16 rounds), which no
   test covers. Limiting the lead to the detector's range stops that in the
   model (-0.13 step after 16 rounds, tracking unchanged) and is not built.
+* ``track_restart_hold`` reports, and does not check, the error during its
+  ramps before the stops, whose grants are prompt: 3.52 and 3.59 steps read
+  and 2.66 and 2.43 write. The test checks the target after each restart,
+  because its stimulus is the restart over which the drift came to rest.
 * A restart starts both loops without a rate, so a drift that runs on
   through a stop is learned again after it. The write loop's model puts the
   worst write error after such a restart at 4.14 steps with settle's windows
@@ -301,19 +309,12 @@ Weaknesses
   ``settle_offset``.
 * A count read through a lane outside its eye passes ``OSC_BOUND`` in most
   cases, and in settle its target is applied in full.
-* One run of ``bash .ci/run`` on a clean clone with 8 cores took 54 minutes
-  52 seconds and 229 CPU-minutes (user plus system), against limits of about
-  30 minutes and 150 CPU-minutes. A synthesis job ran beside it on one to
-  two cores, and two layout jobs for its first minutes, so the wall time is
-  longer than on an idle machine. The test target took 34 minutes of it.
-  The largest shares are the top-level simulations (the ten centring tests
-  about 4 CPU-minutes each, the long tracking tests 2 to 3 each) and the
-  testbench builds. The mutant rows of the update unit rebuild its
-  testbench at ``-O2`` and take up to 11 minutes each at the end of the
-  run. At ``-O0`` its build takes half the CPU time, but the run of row 19
-  took over four CPU-minutes before it was stopped, so that testbench stays
-  at ``-O2``. On 2 cores the run would take about 115 minutes or more, close to
-  the limit of 120, and has not been run there.
+* ``bash .ci/run`` has not been run on 2 cores. On a clean clone with 8
+  cores, with two layout jobs of two cores each beside it, it took 20
+  minutes 6 seconds and 115 CPU-minutes (user plus system), so 2 cores
+  should need about an hour. An earlier run of an earlier design took 229
+  CPU-minutes beside a synthesis job, so the CPU time moves with the load
+  of the machine.
 * A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is
   checked at the top level by ``stop_apply_withheld`` with the test's own
   timing of the grants, and in the update and sequencer unit testbenches.

@@ -91,13 +91,14 @@ every failing test and every missed target.
 | `make mutants` | 30 one-line RTL faults, each applied to a copy of the tree and run against its catching test, and the equivalence proofs of the rows that survive |
 | `make synth` | ASAP7 synthesis of the default build, with floorplan-stage timing and the worst path |
 | `make netlist` | synthesis of the layout build, reset from X in Icarus and the smoke test on the netlist |
+| `make sweep-centring`, `make sweep-centring-field`, `make sweep-tracking`, `make sweep-scenarios` | centring and tracking runs over further channels and ramp phases, with a table of the figures (outside CI) |
 | `make pnr` | OpenROAD flow of each of the eight units alone at the layout size (one rank of four groups of four bits), from one configuration and one SDC, then one report line per unit (`syn/check_pnr.sh`) |
 
 The test command is `bash .ci/run`. It installs what it needs, runs the make
 targets listed in `CI_TARGETS` of the Makefile (lint, elab, formal, test,
 coverage and mutants) and ends with its wall and CPU time and a count of
-passed and failed checks. `make synth`, `make netlist` and `make pnr` run
-outside it.
+passed and failed checks. The sweeps, `make synth`, `make netlist` and
+`make pnr` run outside it.
 
 On four cores or more the targets run on two chains, one with test,
 coverage and mutants and one with lint, elab and formal, with about one
@@ -110,44 +111,47 @@ seconds at `-O0` throughout.
 ## Measured results
 
 Figures from one `bash .ci/run` on a clean clone of the design before its
-last documentation changes (125 checks passed, 0 failed), except where the
-row says otherwise.
+last documentation changes (133 checks passed, 0 failed), except where the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Read centres, 40 seeded channels, both ranks, full program | within 2 fine steps | worst 2.0 steps, no miss | `make test` (centring_0 to centring_9) |
 | Write centres, same channels | within 3 fine steps | worst 2.0 steps, no miss | `make test` (centring_0 to centring_9) |
-| Full training at the corners of the tested range, 2 channels each | read within 2, write within 3 fine steps | worst 1 step read and write, no miss | `make test` (corner_*) |
-| Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | 465,365 clocks | `make test` (budget) |
-| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000, channel jitter continuous | within 3 fine steps | 2.55 read and 1.55 write with three steps of jitter, 2.54 and 2.54 with one step, no lane over (met in this run, without margin: 3.53 with one lane over in a run whose setup had one more register write) | `make test` (track_target, track_target_low_jitter) |
-| Tracking under ramps that start at four phases against the grant grid, a traffic gap, a late grant, uneven traffic, a restart under slow grants, and restarts on a channel of one step | within 3 fine steps | ramps 2.45 to 4.06 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); restart under slow grants converges (2.50 read, 1.50 write after it), 3.50 before its stop (missed); after a restart on one step of jitter 3.05 and 3.36 (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix, track_restart_slow, track_stop, abort_track) |
+| Read and write centres on 40 further channels, with 16 Vref points and with 8 (point 5 nominal) | read within 2, write within 3 fine steps | worst 2.0 read and 2.0 write in 80 runs; the channel model puts every centre on a whole step, and channels with centres between steps have given 2.07 (missed, listed) | `make sweep-centring`, `make sweep-centring-field` |
+| Full training at the corners of the tested range, 2 channels each | read within 2, write within 3 fine steps | worst 2 steps read and 2 write, no miss | `make test` (corner_*) |
+| Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | 466,993 clocks | `make test` (budget) |
+| Gate training with a one-clock preamble and a toggling pattern, DQS edges at the phase-0 samples, 8 channels, 2 reads and 1 read | gate the programmed fraction before the preamble, or the group failed | 320 groups each, none off the preamble, none failed | `make test` (gate_short_preamble, gate_short_preamble_one_read) |
+| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000, the test's channel | within 3 fine steps | 2.55 read and 1.55 write with three steps of jitter, 2.54 and 2.54 with one step, no lane over | `make test` (track_target, track_target_low_jitter) |
+| Tracking error over 24 further channels, rising and falling ramps from a drawn phase against the grant grid | within 3 fine steps | read 2.38 to 4.47, over in 31 of 48 runs; write within (worst 2.80) (missed, listed) | `make sweep-tracking` (design before the restart change) |
+| Tracking under ramps at four phases against the grant grid, a traffic gap, a late grant and uneven traffic | within 3 fine steps | ramps 2.45 to 4.00 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); over 6 further channels each: gap 2.50 to 3.51, late grant 2.75 to 3.76, uneven traffic 3.50 to 4.50, late ramps 2.46 to 4.01 (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix), `make sweep-scenarios` |
+| Restarts of tracking: under a running ramp (slow grants, and on a channel of one step), and after the drift came to rest over a stop of 45,000 and 65,000 clocks | within 3 fine steps after the restart, no code out of its eye | under the ramp 2.50 read and 2.50 write after the restart with slow grants (3.50 before its stop, missed), 2.95 and 1.65 on one step; after a rest 2.00 read and 0.00 write, settle reports settled, no code out of its eye | `make test` (track_restart_slow, track_stop, abort_track, track_restart_hold) |
 | Abort in each of the six steps, early, in the middle and in the exit range, on both ranks, then a full rerun | outcome as specified, rerun on target | passed | `make test` (abort_table to abort_write_eye, abort_early, abort_middle, abort_exit) |
+| Abort at every clock of a table step with an exit range, abort and timeout of settle among back-to-back reads, a table PRE with COL bits | exit range not sent again once run, no command after the stop, PRE not widened | passed | `make test` (abort_exit_range, settle_stop_reads, table_precharge) |
 | Abort in settle, while its reads run and while its window applies | outcome as specified | passed | `make test` (abort_settle, abort_settle_traffic) |
 | Invariants on the proof build | proved | 5 of 5 unbounded | `make formal` |
-| Line and branch coverage of the design | at least 90% | 98.1% of lines, 99.4% of branches (the register unit's data from a rerun of its fixed testbench in the same build folder) | `make coverage` |
+| Line and branch coverage of the design | at least 90% | 98.0% of lines, 99.4% of branches | `make coverage` |
 | Cover points of the test plan | all reached | 11 of 11 (tests listed as failing are not asked for the every-test point) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, 0 waived | `make mutants` |
-| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 54 minutes 52 seconds, 229 CPU-minutes, with a synthesis job beside it (missed, listed) | `bash .ci/run` |
-| Cells, default build | | 498,434 cells, 11 fakeram7_256x32 macros, 68,347 um2 | `make synth` (synthesis report) |
-| Clock, slow corner, floorplan stage, default build | 2.78 ns | +453 ps worst setup slack, 2.32 ns minimum period | `make synth` (floorplan report) |
-| Routed layout of gly_seq and gly_lvl alone at the layout size | every net routed, no router DRC violation, no negative slack at either corner | both met: 0 violations, 0 unrouted nets, setup +718 and +944 ps, hold +62 and +45 ps at the slow corner, setup +1,239 and +1,368 ps, hold +29 and +20 ps at the fast corner | `make pnr` (`UNITS="gly_seq gly_lvl"`) |
-| Layout of gly_upd alone, after global routing | no negative setup or hold slack | +203 ps setup, +40 ps hold (slow corner), +492 and +24 ps (fast); detailed routing not finished | `make pnr` (`UNITS=gly_upd`) |
-| Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | 2 of 8 units finished (missed, listed) | `make pnr` |
-| Cells, layout-size top | | 142,727 cells, 8 fakeram7_256x32 macros, 21,228 um2 | `make netlist` (synthesis step) |
-| Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
-| Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
+| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 20 minutes 6 seconds, 115 CPU-minutes, with two layout jobs beside it | `bash .ci/run` |
+| Cells, default build | | 498,434 cells, 11 fakeram7_256x32 macros, 68,347 um2 (design before the gate, restart and cleanup changes) | `make synth` (synthesis report) |
+| Clock, slow corner, floorplan stage, default build | 2.78 ns | +453 ps worst setup slack, 2.32 ns minimum period (same design) | `make synth` (floorplan report) |
+| Routed layout of gly_seq and gly_lvl alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | both met: 0 violations, 0 unrouted nets, setup +251 and +838 ps, hold +30 and +40 ps at the slow corner, setup +502 and +1,332 ps, hold +17 and +23 ps at the fast corner | `make pnr` (`UNITS="gly_seq gly_lvl"`) |
+| Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | 2 of 8 units finished with the present constraints (missed, listed) | `make pnr` |
+| Cells, layout-size top | | 142,727 cells, 8 fakeram7_256x32 macros, 21,228 um2 (design before the read loop's rule for saturated collections) | `make netlist` (synthesis step) |
+| Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked (same design) | `make netlist` |
+| Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step (same design) | `make netlist` |
 
-The default build's figures are those of its synthesis and floorplan reports,
-read before the run of `make synth` had printed its named paths. The netlist
-figures come from the design before the read loop's rule for saturated
-collections, which adds a compare and a sign test in gly_trk. The default
-build's timing was taken at the floorplan stage, with ideal clocks and no
-wires. The layout runs unit by unit, because the whole top at its smallest
-tested size (about 140,000 cells) needs more memory in detailed routing than
-these machines have. Each unit is taken out of the top elaborated at the
-layout size, so its ports have the widths of that size, and its ports are
-constrained with separate minimum and maximum delays. A path that crosses
-units is therefore timed per unit only.
+The default build's synthesis and floorplan figures and the netlist figures
+come from earlier designs, as their rows say, and were not taken again for
+the present one. The default build's timing was taken at the floorplan stage,
+with ideal clocks and no wires. The layout runs unit by unit, because the
+whole top at its smallest tested size (about 140,000 cells) needs more memory
+in detailed routing than these machines have. Each unit is taken out of the
+top elaborated at the layout size, so its ports have the widths of that size,
+and its ports are constrained with separate minimum and maximum delays: 1,000
+ps of the period for the neighbour, and the fast library flop's 32 ps
+clock-to-output at the inputs and its 14 ps hold time at the outputs. A path
+that crosses units is therefore timed per unit only.
 
 ## Documents
 
