@@ -137,13 +137,13 @@ last documentation changes (133 checks passed, 0 failed), except where the row s
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +453 ps worst setup slack, 2.32 ns minimum period (same design) | `make synth` (floorplan report) |
 | Routed layout of gly_seq and gly_lvl alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | both met: 0 violations, 0 unrouted nets, setup +251 and +838 ps, hold +30 and +40 ps at the slow corner, setup +502 and +1,332 ps, hold +17 and +23 ps at the fast corner | `make pnr` (`UNITS="gly_seq gly_lvl"`) |
 | Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | 2 of 8 units finished with the present constraints (missed, listed) | `make pnr` |
-| Cells, layout-size top | | 142,727 cells, 8 fakeram7_256x32 macros, 21,228 um2 (design before the read loop's rule for saturated collections) | `make netlist` (synthesis step) |
-| Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked (same design) | `make netlist` |
-| Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step (same design) | `make netlist` |
+| Cells, layout-size top | | 142,168 cells, 8 fakeram7_256x32 macros, 21,208 um2 | `make netlist` (synthesis step) |
+| Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
+| Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
 
-The default build's synthesis and floorplan figures and the netlist figures
-come from earlier designs, as their rows say, and were not taken again for
-the present one. The default build's timing was taken at the floorplan stage,
+The default build's synthesis and floorplan figures come from the design
+before the gate, restart and cleanup changes, as their rows say, and were not
+taken again for the present one. The default build's timing was taken at the floorplan stage,
 with ideal clocks and no wires. The layout runs unit by unit, because the
 whole top at its smallest tested size (about 140,000 cells) needs more memory
 in detailed routing than these machines have. Each unit is taken out of the
