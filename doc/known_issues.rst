@@ -89,17 +89,18 @@ Features not built
 
 * ``make pnr`` lays out the eight units one at a time, each at the layout
   size (one rank of four groups of four bits) from the one configuration and
-  constraint file. Two units are finished with the present design and
+  constraint file. Three units are finished with the present design and
   constraints and pass ``syn/check_pnr.sh``: every net routed, no router DRC
   violation, and no negative setup or hold slack at either corner (slack in
   ps).
 
-  ========  =====  ==========  ================  ================  =====
-  Unit      Cells  Area (um2)  Slow setup/hold   Fast setup/hold   Run
-  ========  =====  ==========  ================  ================  =====
-  gly_seq   2,622  476         +251 / +30        +502 / +17        14 min
-  gly_lvl   8,158  1,235       +838 / +40        +1,332 / +23      27 min
-  ========  =====  ==========  ================  ================  =====
+  ========  ======  ==========  ================  ================  ======
+  Unit      Cells   Area (um2)  Slow setup/hold   Fast setup/hold   Run
+  ========  ======  ==========  ================  ================  ======
+  gly_seq   2,622   476         +251 / +30        +502 / +17        14 min
+  gly_lvl   8,158   1,235       +838 / +40        +1,332 / +23      27 min
+  gly_cmd   14,786  2,131       +232 / +41        +494 / +22        57 min
+  ========  ======  ==========  ================  ================  ======
 
   gly_seq's setup slack fell from +718 ps because the stop of settle now
   reaches gly_trk in the clock in which the sequencer takes it, through the
@@ -107,9 +108,10 @@ Features not built
   the machine's out-of-memory killer in detailed routing, at 4.9 GB, while
   testbench builds ran beside it; its earlier run met timing after global
   routing (+203 ps setup and +40 ps hold at the slow corner). gly_trk and
-  gly_cmd were in detailed routing when these figures were taken, and
-  gly_eye, gly_regs and gly_cmp have not been laid out with the present
-  settings.
+  gly_eye were in the first passes of detailed routing, with about 9,000
+  violations for gly_trk, when these figures were taken, and gly_regs and
+  gly_cmp have not been laid out with the present settings. The ledger head
+  of gly_cmd has 1,006 ps of setup slack at the slow corner.
 * A unit has 3,900 to 5,200 port bits, most of them the configuration and
   code interfaces, and most without a load. Its die is sized for its pins,
   placed two tracks apart, so the cells fill a small part of the core.
@@ -148,7 +150,7 @@ Missed targets
   miss under one step.
 * Clock: the default build meets 2.78 ns at the floorplan stage only (for
   the design before the gate, restart and cleanup changes), and routed
-  timing exists for gly_seq and gly_lvl alone. The earlier layout of
+  timing exists for gly_seq, gly_lvl and gly_cmd alone. The earlier layout of
   the whole top at the layout size met setup and hold after clock-tree
   synthesis, and after global routing missed hold by up to 2.6 ps at two
   inputs of an oscillator baseline memory macro at the fast corner. A unit

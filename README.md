@@ -135,8 +135,8 @@ last documentation changes (133 checks passed, 0 failed), except where the row s
 | CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 20 minutes 6 seconds, 115 CPU-minutes, with two layout jobs beside it | `bash .ci/run` |
 | Cells, default build | | 498,434 cells, 11 fakeram7_256x32 macros, 68,347 um2 (design before the gate, restart and cleanup changes) | `make synth` (synthesis report) |
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +453 ps worst setup slack, 2.32 ns minimum period (same design) | `make synth` (floorplan report) |
-| Routed layout of gly_seq and gly_lvl alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | both met: 0 violations, 0 unrouted nets, setup +251 and +838 ps, hold +30 and +40 ps at the slow corner, setup +502 and +1,332 ps, hold +17 and +23 ps at the fast corner | `make pnr` (`UNITS="gly_seq gly_lvl"`) |
-| Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | 2 of 8 units finished with the present constraints (missed, listed) | `make pnr` |
+| Routed layout of gly_seq, gly_lvl and gly_cmd alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all three met: 0 violations, 0 unrouted nets, setup +251, +838 and +232 ps, hold +30, +40 and +41 ps at the slow corner, setup +502, +1,332 and +494 ps, hold +17, +23 and +22 ps at the fast corner | `make pnr` (`UNITS="gly_seq gly_lvl gly_cmd"`) |
+| Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | 3 of 8 units finished with the present constraints (missed, listed) | `make pnr` |
 | Cells, layout-size top | | 142,168 cells, 8 fakeram7_256x32 macros, 21,208 um2 | `make netlist` (synthesis step) |
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
 | Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
