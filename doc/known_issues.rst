@@ -89,7 +89,7 @@ Features not built
 
 * ``make pnr`` lays out the eight units one at a time, each at the layout
   size (one rank of four groups of four bits) from the one configuration and
-  constraint file. Three units are finished with the present design and
+  constraint file. Four units are finished with the present design and
   constraints and pass ``syn/check_pnr.sh``: every net routed, no router DRC
   violation, and no negative setup or hold slack at either corner (slack in
   ps).
@@ -100,6 +100,7 @@ Features not built
   gly_seq   2,622   476         +251 / +30        +502 / +17        14 min
   gly_lvl   8,158   1,235       +838 / +40        +1,332 / +23      27 min
   gly_cmd   14,786  2,131       +232 / +41        +494 / +22        57 min
+  gly_eye   19,763  2,659       +438 / +66        +596 / +18        131 min
   ========  ======  ==========  ================  ================  ======
 
   gly_seq's setup slack fell from +718 ps because the stop of settle now
@@ -107,10 +108,11 @@ Features not built
   step timer's compare and the cleanup entry. gly_upd was stopped twice by
   the machine's out-of-memory killer in detailed routing, at 4.9 GB, while
   testbench builds ran beside it; its earlier run met timing after global
-  routing (+203 ps setup and +40 ps hold at the slow corner). gly_trk and
-  gly_eye were in the first passes of detailed routing, with about 9,000
-  violations for gly_trk, when these figures were taken, and gly_regs and
-  gly_cmp have not been laid out with the present settings. The ledger head
+  routing (+203 ps setup and +40 ps hold at the slow corner). gly_trk was in
+  the first pass of detailed routing after more than two hours, at 12 GB,
+  with about 6,800 violations at 80 % of the pass, when these figures were
+  taken; gly_upd, gly_regs and gly_cmp have not been laid out with the
+  present settings. The ledger head
   of gly_cmd has 1,006 ps of setup slack at the slow corner.
 * A unit has 3,900 to 5,200 port bits, most of them the configuration and
   code interfaces, and most without a load. Its die is sized for its pins,
@@ -157,12 +159,9 @@ Missed targets
   laid out alone is timed with 1,000 ps of each period given to the
   neighbour at every port, so a path that crosses units is not timed as a
   whole.
-* The default build's synthesis (498,434 cells) and floorplan-stage timing
-  (+453 ps) come from one ``make synth`` run, which had not yet printed the
-  ``phyupd_ack`` and ledger-head paths of the default build when they were
-  read. It took about 80 minutes on two cores beside other jobs, most of it
-  in ABC mapping, and a first run beside two layout jobs was stopped when
-  free memory fell under 3 GB.
+* The default build's synthesis (495,110 cells) and floorplan-stage timing
+  (+454 ps) come from one ``make synth`` run of the present design, which
+  took 76 minutes beside two layout jobs, most of it in ABC mapping.
 
 Weaknesses
 ----------
@@ -313,8 +312,10 @@ Weaknesses
   cases, and in settle its target is applied in full.
 * ``bash .ci/run`` has not been run on 2 cores. On a clean clone with 8
   cores, with two layout jobs of two cores each beside it, it took 20
-  minutes 6 seconds and 115 CPU-minutes (user plus system), so 2 cores
-  should need about an hour. An earlier run of an earlier design took 229
+  minutes 6 seconds and 115 CPU-minutes (user plus system). A later run of
+  the same design beside one layout job in detailed routing (12 GB) took
+  32 minutes 55 seconds and 171 CPU-minutes, over the 150 CPU-minute
+  budget, so a 2-core machine may need more than an hour and a half. An earlier run of an earlier design took 229
   CPU-minutes beside a synthesis job, so the CPU time moves with the load
   of the machine.
 * A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is

@@ -132,18 +132,18 @@ last documentation changes (133 checks passed, 0 failed), except where the row s
 | Line and branch coverage of the design | at least 90% | 98.0% of lines, 99.4% of branches | `make coverage` |
 | Cover points of the test plan | all reached | 11 of 11 (tests listed as failing are not asked for the every-test point) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, 0 waived | `make mutants` |
-| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 20 minutes 6 seconds, 115 CPU-minutes, with two layout jobs beside it | `bash .ci/run` |
-| Cells, default build | | 498,434 cells, 11 fakeram7_256x32 macros, 68,347 um2 (design before the gate, restart and cleanup changes) | `make synth` (synthesis report) |
-| Clock, slow corner, floorplan stage, default build | 2.78 ns | +453 ps worst setup slack, 2.32 ns minimum period (same design) | `make synth` (floorplan report) |
-| Routed layout of gly_seq, gly_lvl and gly_cmd alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all three met: 0 violations, 0 unrouted nets, setup +251, +838 and +232 ps, hold +30, +40 and +41 ps at the slow corner, setup +502, +1,332 and +494 ps, hold +17, +23 and +22 ps at the fast corner | `make pnr` (`UNITS="gly_seq gly_lvl gly_cmd"`) |
-| Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | 3 of 8 units finished with the present constraints (missed, listed) | `make pnr` |
+| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 20 minutes 6 seconds, 115 CPU-minutes, with two layout jobs beside it; 32 minutes 55 seconds, 171 CPU-minutes beside a layout in detailed routing (over, listed) | `bash .ci/run` |
+| Cells, default build | | 495,110 cells, 11 fakeram7_256x32 macros, 68,159 um2 | `make synth` (synthesis report) |
+| Clock, slow corner, floorplan stage, default build | 2.78 ns | +454 ps worst setup slack, 2.32 ns minimum period; phyupd_ack path +1,266 ps, ledger head +1,547 ps | `make synth` (floorplan report) |
+| Routed layout of gly_seq, gly_lvl, gly_cmd and gly_eye alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all four met: 0 violations, 0 unrouted nets, setup +251, +838, +232 and +438 ps, hold +30, +40, +41 and +66 ps at the slow corner, setup +502, +1,332, +494 and +596 ps, hold +17, +23, +22 and +18 ps at the fast corner | `make pnr` (`UNITS="gly_seq gly_lvl gly_cmd gly_eye"`) |
+| Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | 4 of 8 units finished with the present constraints (missed, listed) | `make pnr` |
 | Cells, layout-size top | | 142,168 cells, 8 fakeram7_256x32 macros, 21,208 um2 | `make netlist` (synthesis step) |
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
 | Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
 
-The default build's synthesis and floorplan figures come from the design
-before the gate, restart and cleanup changes, as their rows say, and were not
-taken again for the present one. The default build's timing was taken at the floorplan stage,
+The default build's synthesis and floorplan figures come from one
+`make synth` run of the present design (76 minutes beside two layout jobs).
+The default build's timing was taken at the floorplan stage,
 with ideal clocks and no wires. The layout runs unit by unit, because the
 whole top at its smallest tested size (about 140,000 cells) needs more memory
 in detailed routing than these machines have. Each unit is taken out of the
