@@ -120,6 +120,18 @@ module gly_trk
   logic [RANKS-1:0][LANES-1:0] lane_failed;
   logic in_rounds;
   logic [3:0] votes;
+  logic [3:0] kp_shift_q;
+  logic [3:0] kr_shift_q;
+  logic [3:0] ki_shift_q;
+  logic [3:0] trk_votes_q;
+  logic [3:0] settle_votes_q;
+  logic [7:0] det_gain_q;
+  logic [7:0] dir_min_q;
+  logic [2:0] settle_check_q;
+  logic [7:0] settle_bound_q;
+  logic [15:0] wr_gain_q;
+  logic [15:0] lead_q;
+  logic [15:0] osc_bound_q;
   logic osc_start;
   logic osc_store;
   logic [RANK_W-1:0] osc_rank;
@@ -604,7 +616,25 @@ module gly_trk
     else if (state == ST_IDLE) in_rounds <= 1'b0;
   end
 
-  assign votes = in_rounds ? cfg.settle_votes : cfg.trk_votes;
+  // The configuration registers refuse writes while a step runs or tracking
+  // is on, so a copy of the loop settings one clock late is exact. It keeps
+  // the port's input delay off the loop arithmetic.
+  always_ff @(posedge clk) begin
+    kp_shift_q     <= cfg.trk_kp_shift;
+    kr_shift_q     <= cfg.trk_kr_shift;
+    ki_shift_q     <= cfg.trk_ki_shift;
+    trk_votes_q    <= cfg.trk_votes;
+    settle_votes_q <= cfg.settle_votes;
+    det_gain_q     <= cfg.trk_det_gain;
+    dir_min_q      <= cfg.trk_dir_min;
+    settle_check_q <= cfg.settle_check;
+    settle_bound_q <= cfg.settle_bound;
+    wr_gain_q      <= cfg.trk_wr_gain;
+    lead_q         <= cfg.trk_lead;
+    osc_bound_q    <= cfg.trk_osc_bound;
+  end
+
+  assign votes = in_rounds ? settle_votes_q : trk_votes_q;
 
   // lanes that the last read eye failed, from its result writes
   always_ff @(posedge clk) begin
@@ -623,7 +653,7 @@ module gly_trk
 
   // A read target is applied anywhere up to an interval after its pass, so it
   // aims half an interval beyond the lead.
-  assign read_lead_sum = {1'b0, cfg.trk_lead} + 17'(cfg.trk_interval >> 1);
+  assign read_lead_sum = {1'b0, lead_q} + 17'(cfg.trk_interval >> 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) read_lead <= '0;
@@ -689,13 +719,13 @@ module gly_trk
       .limit(pi_limit),
       .rank_mask(RANKS'(cfg.rank_en)),
       .stop(pi_stop),
-      .kp_shift(cfg.trk_kp_shift),
-      .kr_shift(cfg.trk_kr_shift),
+      .kp_shift(kp_shift_q),
+      .kr_shift(kr_shift_q),
       .votes(votes),
-      .det_gain(cfg.trk_det_gain),
-      .dir_min(cfg.trk_dir_min),
-      .check_shift(cfg.settle_check),
-      .bound(cfg.settle_bound),
+      .det_gain(det_gain_q),
+      .dir_min(dir_min_q),
+      .check_shift(settle_check_q),
+      .bound(settle_bound_q),
       .lead(read_lead),
       .elapsed(pass_elapsed),
       .pass_time(pass_time),
@@ -746,10 +776,10 @@ module gly_trk
       .read_idx(cfg.trk_osc_read_idx),
       .read_cnt(cfg.trk_osc_read_cnt),
       .wait_clks(cfg.trk_osc_wait),
-      .gain(cfg.trk_wr_gain),
-      .lead(cfg.trk_lead),
-      .bound(cfg.trk_osc_bound),
-      .rate_shift(cfg.trk_ki_shift),
+      .gain(wr_gain_q),
+      .lead(lead_q),
+      .bound(osc_bound_q),
+      .rate_shift(ki_shift_q),
       .job_req(osc_job_req),
       .job_rank(osc_job_rank),
       .job_tbl_start(osc_job_start),

@@ -65,8 +65,11 @@ export UNIT_TOP_PARAMS = RANKS 1 GROUPS 4 GROUP_BITS 4 FINE_W 6
 # placed two tracks apart on M4 and M5 (96 nm) to leave the router room for a
 # via beside each pin, which needs a side of about 0.026 um per port bit. The
 # 5 um ring between the pins and the rows is where their wires fan in.
+# gly_trk is the exception: its cells (about 8,300 um2) would fill a core
+# sized for its pins to 58 %, which detailed routing does not finish in
+# hours, so its die is sized for a utilization of about 37 %.
 DIE_SIDE_gly_regs = 140
-DIE_SIDE_gly_trk = 130
+DIE_SIDE_gly_trk = 160
 DIE_SIDE_gly_lvl = 125
 DIE_SIDE_gly_seq = 120
 DIE_SIDE_gly_eye = 115
