@@ -69,8 +69,11 @@ UNIT_COVERAGE ?= 1
 UNIT_BUILD = $(abspath $(BUILD))/unit$(if $(filter 0,$(UNIT_COVERAGE)),-nocov)/$*
 
 # Unit testbenches whose runs take a few seconds compile at -O0, which cuts
-# the CPU time of their target by a quarter to two thirds.
-QUICK_UNITS := cmd eye lvl seq
+# the CPU time of their target by a quarter to two thirds. The update unit's
+# testbench is 25 MB of C++ in one output group, which took about 150 CPU
+# seconds to build and 3 to run at -Os, 68 and 40 at -O0, and 130 and 4 at
+# -O1.
+QUICK_UNITS := cmd eye lvl seq upd
 
 unit-%:
 	@mkdir -p $(UNIT_BUILD)
@@ -101,7 +104,7 @@ TB_SRC := $(RTL_SRC) $(shell sed -e 's/\#.*//' -e '/^[-+]/d' $(DV_F) dv/ver.f 2>
 # build one testbench: binary path, extra options
 define build_tb
 	@mkdir -p $(dir $(1))
-	@$(VERILATOR) --binary $(VFLAGS) $(if $(CXX_OPT),-MAKEFLAGS "$(CXX_OPT)") $(COV_FLAGS) -f $(RTL_F) -f $(DV_F) --top-module gly_tb $(2) \
+	@GLY_SPLIT_GROUPS=1 $(VERILATOR) --binary $(VFLAGS) $(if $(CXX_OPT),-MAKEFLAGS "$(CXX_OPT)") $(COV_FLAGS) -f $(RTL_F) -f $(DV_F) --top-module gly_tb $(2) \
 	  dv/tb/gly_inline.cpp -Mdir $(dir $(1))obj -o ../$(notdir $(1)) > $(dir $(1))build.log 2>&1 \
 	  || (tail -40 $(dir $(1))build.log; echo "BUILD FAILED"; exit 1)
 endef
@@ -125,10 +128,12 @@ CORNER_TBS := $(foreach c,$(TRAIN_CORNERS),$(BUILD)/corner/$(c)/gly_tb)
 CORNER_TESTS := $(addprefix corner_,$(TRAIN_CORNERS))
 
 # Make coverage reads no corner run, so the corners build without coverage.
-# Their C++ is compiled at -O0, which takes a third of the CPU time of the
-# default, while each run takes about 40 CPU seconds instead of 6.
+# Their evaluation code is compiled at -O1 and their test processes at -O0.
+# Built from an empty compiler cache and run, the fine7 corner then took 169
+# CPU seconds, 18 of them in its run, against 262 and 135 with all of its C++
+# at -O0.
 $(CORNER_TBS): COV_FLAGS :=
-$(CORNER_TBS): CXX_OPT := OPT_FAST=-O0
+$(CORNER_TBS): CXX_OPT := OPT_FAST=-O1
 $(CORNER_TBS): $(BUILD)/corner/%/gly_tb: $(TB_SRC)
 	$(call build_tb,$@,+define+GLY_TRAINING_ONLY $($*_T))
 

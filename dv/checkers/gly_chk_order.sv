@@ -1092,6 +1092,18 @@ module gly_chk_order
     release_run("order");
   endfunction
 
+  // The step has presented its last command, so an abort before the next step's
+  // first command may end either step.
+  function automatic logic step_issued_all();
+    if (phase == PH_DONE) return 1'b1;
+    if (!(phase inside {PH_ENTRY, PH_MID, PH_EXIT}) || range_open()) return 1'b0;
+    if (phase == PH_EXIT) return kind != int'(STEP_WRITE_EYE);
+    if (kind != int'(STEP_TABLE)) return 1'b0;
+    if (phase == PH_ENTRY && range_command(prog_range_start(entry, 1), prog_range_count(entry, 1), 0) >= 0)
+      return 1'b0;
+    return range_command(prog_range_start(entry, 2), prog_range_count(entry, 2), 0) < 0;
+  endfunction
+
   // cleanup after an abort: the row close, then the exit range, then nothing
   function automatic void cleanup_take();
     int next;
@@ -1102,6 +1114,29 @@ module gly_chk_order
       cleanup_pre_done = 1'b1;
       return;
     end
+    // A measurement that has begun runs to its end. It begins between the
+    // exit range's last acceptance and its own first command, so a stop in
+    // between may find it begun.
+    if (cleanup_offset == 0 && kind == int'(STEP_WRITE_EYE) && (phase == PH_OSC ||
+        (phase == PH_EXIT && !range_open()))) begin
+      int saved_start;
+      int saved_count;
+      int saved_offset;
+      saved_start = range_start;
+      saved_count = range_count;
+      saved_offset = range_offset;
+      if (phase == PH_EXIT) osc_part = 0;
+      if (osc_take()) begin
+        phase = PH_OSC;
+        return;
+      end
+      if (osc_part == 1 && phase == PH_EXIT) begin
+        osc_part = 0;
+        range_start = saved_start;
+        range_count = saved_count;
+        range_offset = saved_offset;
+      end
+    end
     if (int'(cmd_rank) != run_rank)
       fail($sformatf("cleanup of %s sent a command to rank %0d", step_label(), cmd_rank));
     if (cleanup_offset == 0) begin
@@ -1109,7 +1144,7 @@ module gly_chk_order
       cleanup_start = prog_range_start(entry, 2);
       cleanup_count = prog_range_count(entry, 2);
       next = range_command(cleanup_start, cleanup_count, 0);
-      if ((next < 0 || !entry_matches(cleanup_start + next)) && phase == PH_DONE &&
+      if ((next < 0 || !entry_matches(cleanup_start + next)) && step_issued_all() &&
           next_step(new_rank_pos, new_entry)) begin
         cleanup_start = prog_range_start(new_entry, 2);
         cleanup_count = prog_range_count(new_entry, 2);

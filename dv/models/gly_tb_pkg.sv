@@ -287,7 +287,7 @@ package gly_tb_pkg;
       pattern = '0;
       for (int i = 0; i < length && i < 32; i++) begin
         if (i < pre_beats) pattern[i] = pre_pattern[i];
-        else pattern[i] = ((i - pre_beats) % 2) == 0;
+        else if (i < pre_beats + 16) pattern[i] = ((i - pre_beats) % 2) == 0;
       end
       return pattern;
     endfunction

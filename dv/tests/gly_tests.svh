@@ -645,6 +645,9 @@
   `include "t_stop.svh"
   `include "t_ramp.svh"
   `include "t_fixes.svh"
+  `include "t_gate_probe.svh"
+  `include "t_restart_probe.svh"
+  `include "t_stop_probe.svh"
 
   // Every class of tests runs in its own process. Verilator emits each process as
   // one C++ function, and a single process holding every test made one file that
@@ -883,6 +886,21 @@
     test_class_end(ran);
   end
 
+  // restarts after stops of every length, with the drift at rest or moving
+  initial begin : restart_probe_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "track_restart_probe_short", "track_restart_probe_long", "track_restart_probe_reverse",
+          "track_restart_probe_grid":
+        t_track_restart_probe(test_name);
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
   // ramps against the grant grid, traffic gaps and late grants
   initial begin : ramp_tests
     bit ran;
@@ -921,7 +939,41 @@
     endcase
     test_class_end(ran);
   end
+
+  // table fields, stops at every clock of a step and exit ranges
+  initial begin : probe_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "table_fields": t_table_fields();
+      "stop_probe_table": t_stop_probe(test_name, STEP_TABLE, 0);
+      "stop_probe_latency": t_stop_probe(test_name, STEP_LATENCY, 0);
+      "stop_probe_level": t_stop_probe(test_name, STEP_WLVL, 0);
+      "stop_probe_gate": t_stop_probe(test_name, STEP_GATE, 0);
+      "stop_probe_read_eye": t_stop_probe(test_name, STEP_READ_EYE, 0);
+      "stop_probe_write_eye": t_stop_probe(test_name, STEP_WRITE_EYE, 0);
+      "stop_probe_settle": t_stop_probe(test_name, STEP_TABLE, 1);
+      "exit_range_probe": t_exit_range_probe();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
 `endif
+
+  // gate training over preambles, patterns and latencies, also in the training-only builds
+  initial begin : gate_probe_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "gate_probe_preambles", "gate_probe_alias", "gate_probe_latency": t_gate_probe(test_name);
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
 
   task automatic run_test(string name);
     ver_cfg = new(RANKS, GROUPS, GROUP_BITS, FINE_W);

@@ -1,4 +1,4 @@
-  localparam int FIX_GATE_READS_MAX = 4096;
+  localparam int FIX_GATE_READS_MAX = 8192;
   localparam int FIX_GATE_CHANNELS = 8;
   localparam int FIX_GATE_FRACTION = 16;
   localparam int FIX_GATE_STABLE = 5;
@@ -14,6 +14,12 @@
   int fix_gate_code[FIX_GATE_READS_MAX][GROUPS];
   bit [31:0] fix_gate_window[FIX_GATE_READS_MAX][GROUPS];
   int fix_gate_base[RANKS];
+
+  // totals over the groups of a gate test
+  int fix_gate_groups = 0;
+  int fix_gate_failures = 0;
+  int fix_gate_misses = 0;
+  int fix_gate_late = 0;
 
   function automatic longint fix_first_beat(int read);
     return longint'(fix_gate_accepted[read]) * BEATS + longint'(fix_gate_base[fix_gate_rank[read]]);
@@ -56,8 +62,9 @@
   // that the gate reads carried. A failed group expects -1, and a group whose
   // reads met other codes than the rule's has no prediction (-2).
   function automatic void fix_gate_predict(int rank, int reads, int fraction, bit [31:0] pattern,
-                                           string what, output int expected[GROUPS],
-                                           output int clean_zero, output int clean_half);
+                                           int length, int stable, string what,
+                                           output int expected[GROUPS], output int clean_zero,
+                                           output int clean_half);
     int index[$];
     int base;
     int first_rise;
@@ -76,7 +83,7 @@
 
     for (int i = 0; i < fix_gate_count; i++) if (fix_gate_rank[i] == rank) index.push_back(i);
     base = fix_gate_base[rank];
-    first_rise = gly_ref_pkg::gate_first_rise(pattern, FIX_GATE_LENGTH);
+    first_rise = gly_ref_pkg::gate_first_rise(pattern, length);
     clean_zero = 0;
     clean_half = 0;
     for (int g = 0; g < GROUPS; g++) expected[g] = -1;
@@ -104,8 +111,8 @@
         end
       end
       if (expected[g] == -2) continue;
-      offset_zero = gly_ref_pkg::gate_clean_offset(zero, pattern, FIX_GATE_LENGTH);
-      offset_half = gly_ref_pkg::gate_clean_offset(half, pattern, FIX_GATE_LENGTH);
+      offset_zero = gly_ref_pkg::gate_clean_offset(zero, pattern, length);
+      offset_half = gly_ref_pkg::gate_clean_offset(half, pattern, length);
       if (offset_zero >= 0) clean_zero++;
       if (offset_half >= 0) clean_half++;
       centre = gly_ref_pkg::gate_centre(offset_zero, offset_half, base, first_rise, FINE_W);
@@ -141,40 +148,76 @@
         if (expected[g] == -2) break;
       end
       if (expected[g] == -2) continue;
-      edge_code = gly_ref_pkg::edge_choice(votes, low, centre, FIX_GATE_STABLE);
+      edge_code = gly_ref_pkg::edge_choice(votes, low, centre, stable);
       if (edge_code < 0) continue;
       expected[g] = (edge_code > fraction) ? edge_code - fraction : 0;
     end
   endfunction
 
+  // Gate step of one rank against the rules applied to its windows, then
+  // against the channel. The program is a table step and the gate step.
+  task automatic fix_gate_check(string what, int rank, int reads, int fraction, bit [31:0] pattern,
+                                int length, int stable, int tolerance);
+    int expected[GROUPS];
+    int clean_zero;
+    int clean_half;
+    bit [31:0] failed;
+    int status;
+    int code;
+    int target;
+
+    fix_gate_predict(rank, reads, fraction, pattern, length, stable, what, expected, clean_zero,
+                     clean_half);
+    level_group_fail(rank, failed);
+    ver_expect_status(rank, 0, int'(SST_OK), what);
+    ver_step_status(rank, 1, status);
+    if (status != int'(failed != 0 ? SST_ITEM_FAIL : SST_OK))
+      tb_error($sformatf("%s rank %0d: gate step status %0d with GROUP_FAIL 0x%05h", what, rank,
+                         status, failed));
+    for (int g = 0; g < GROUPS; g++) begin
+      fix_gate_groups++;
+      code = port_re(rank, g);
+      target = chan.gate_code(rank, g, fraction);
+
+      // reference model from the windows at the ports
+      if (expected[g] == -1 && !failed[g])
+        tb_error($sformatf("%s rank %0d group %0d: receive enable %0d, windows give no gate", what,
+                           rank, g, code));
+      if (expected[g] >= 0 && (failed[g] || code != expected[g]))
+        tb_error($sformatf("%s rank %0d group %0d: receive enable %0d%s, windows give %0d", what,
+                           rank, g, code, failed[g] ? " and GROUP_FAIL" : "", expected[g]));
+
+      // channel truth
+      if (failed[g]) begin
+        fix_gate_failures++;
+        if (code != level_start_re[rank][g])
+          tb_error($sformatf("%s rank %0d group %0d: failed group moved from %0d to %0d", what,
+                             rank, g, level_start_re[rank][g], code));
+        continue;
+      end
+      if (abs_int(code - target) > tolerance) begin
+        fix_gate_misses++;
+        if (code > target) fix_gate_late++;
+        tb_error($sformatf("%s rank %0d group %0d: receive enable %0d, preamble edge less FRACTION %0d (DQS offset %0d), miss %0d",
+                           what, rank, g, code, target, chan.dqs_offset[rank][g], code - target));
+      end
+    end
+    $display("%s rank %0d: %0d groups clean at phase 0, %0d at the half UI, GROUP_FAIL 0x%05h",
+             what, rank, clean_zero, clean_half, failed);
+  endtask
+
   // one-clock preamble, DQS edges next to every phase-0 sample
   task automatic t_gate_short_preamble(string name, int reads);
     gly_step_list_t steps;
     longint clocks;
-    bit [31:0] failed;
     bit [31:0] pattern;
-    int expected[GROUPS];
-    int clean_zero;
-    int clean_half;
-    int code;
-    int status;
     int lowest;
     int highest;
-    int tolerance;
-    int failures;
-    int misses;
-    int late;
-    int groups;
 
     fork
       fix_gate_watch();
     join_none
     ver_backpressure();
-    tolerance = 3;
-    failures = 0;
-    misses = 0;
-    late = 0;
-    groups = 0;
     lowest = (97 * UNIT + 99) / 100;
     highest = (99 * UNIT) / 100;
     steps = '{STEP_TABLE, STEP_GATE};
@@ -201,51 +244,13 @@
       fix_gate_watch_on = 1;
       ver_run(ALL_RANKS, clocks);
       fix_gate_watch_on = 0;
-
-      for (int r = 0; r < RANKS; r++) begin
-        fix_gate_predict(r, reads, FIX_GATE_FRACTION, pattern, name, expected, clean_zero,
-                         clean_half);
-        level_group_fail(r, failed);
-        ver_expect_status(r, 0, int'(SST_OK), name);
-        ver_step_status(r, 1, status);
-        if (status != int'(failed != 0 ? SST_ITEM_FAIL : SST_OK))
-          tb_error($sformatf("%s channel %0d rank %0d: gate step status %0d with GROUP_FAIL 0x%05h",
-                             name, channel, r, status, failed));
-        for (int g = 0; g < GROUPS; g++) begin
-          groups++;
-          code = port_re(r, g);
-
-          // reference model from the windows at the ports
-          if (expected[g] == -1 && !failed[g])
-            tb_error($sformatf("%s channel %0d rank %0d group %0d: receive enable %0d, windows give no gate",
-                               name, channel, r, g, code));
-          if (expected[g] >= 0 && (failed[g] || code != expected[g]))
-            tb_error($sformatf("%s channel %0d rank %0d group %0d: receive enable %0d%s, windows give %0d",
-                               name, channel, r, g, code, failed[g] ? " and GROUP_FAIL" : "",
-                               expected[g]));
-
-          // channel truth
-          if (failed[g]) begin
-            failures++;
-            if (code != level_start_re[r][g])
-              tb_error($sformatf("%s channel %0d rank %0d group %0d: failed group moved from %0d to %0d",
-                                 name, channel, r, g, level_start_re[r][g], code));
-            continue;
-          end
-          if (abs_int(code - chan.gate_code(r, g, FIX_GATE_FRACTION)) > tolerance) begin
-            misses++;
-            if (code > chan.gate_code(r, g, FIX_GATE_FRACTION)) late++;
-            tb_error($sformatf("%s channel %0d rank %0d group %0d: receive enable %0d, preamble edge less FRACTION %0d (DQS offset %0d), miss %0d",
-                               name, channel, r, g, code, chan.gate_code(r, g, FIX_GATE_FRACTION),
-                               chan.dqs_offset[r][g], code - chan.gate_code(r, g, FIX_GATE_FRACTION)));
-          end
-        end
-        $display("%s channel %0d rank %0d: %0d groups clean at phase 0, %0d at the half UI, GROUP_FAIL 0x%05h",
-                 name, channel, r, clean_zero, clean_half, failed);
-      end
+      for (int r = 0; r < RANKS; r++)
+        fix_gate_check($sformatf("%s channel %0d", name, channel), r, reads, FIX_GATE_FRACTION,
+                       pattern, FIX_GATE_LENGTH, FIX_GATE_STABLE, 3);
     end
     ver_note = $sformatf("%0d channels, %0d groups, %0d failed, %0d off the preamble (%0d late)",
-                         FIX_GATE_CHANNELS, groups, failures, misses, late);
+                         FIX_GATE_CHANNELS, fix_gate_groups, fix_gate_failures, fix_gate_misses,
+                         fix_gate_late);
   endtask
 
   // command port as the tests below see it
@@ -254,9 +259,11 @@
     int kind;
     int rank;
     int bank;
+    int row;
     int col;
     int mr_addr;
     int mr_data;
+    bit wdata_zero;
   } fix_cmd_t;
 
   fix_cmd_t fix_accepted[$];
@@ -268,9 +275,11 @@
     command.kind = int'(cmd_type);
     command.rank = int'(cmd_rank);
     command.bank = int'(cmd_bank);
+    command.row = int'(cmd_row);
     command.col = int'(cmd_col);
     command.mr_addr = int'(cmd_mr_addr);
     command.mr_data = int'(cmd_mr_data);
+    command.wdata_zero = cmd_wdata == '0;
     return command;
   endfunction
 

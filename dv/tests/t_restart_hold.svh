@@ -11,6 +11,7 @@
   endfunction
 
   // eye watch, from the first hand-off to the end of the test
+  string hold_eye_name = "track_restart_hold";
   bit hold_eye_on = 0;
   bit hold_eye_running = 0;
   int hold_eye_misses = 0;
@@ -49,8 +50,8 @@
         hold_eye_seen[r][l] = 1;
         hold_eye_lanes++;
         if (hold_eye_lanes <= 8)
-          tb_error($sformatf("track_restart_hold rank %0d lane %0d: read code %0d (centre %0.2f, eye %0.2f) or write code %0d (centre %0.2f, eye %0.2f) outside its eye",
-                             r, l, port_rd(r, l), track_read_expected(r, l),
+          tb_error($sformatf("%s rank %0d lane %0d: read code %0d (centre %0.2f, eye %0.2f) or write code %0d (centre %0.2f, eye %0.2f) outside its eye",
+                             hold_eye_name, r, l, port_rd(r, l), track_read_expected(r, l),
                              chan.rd_width(r, l, port_vref(r, l / GROUP_BITS)), port_wr(r, l),
                              chan.true_wr_centre(r, l, cycle), chan.wr_eye_width(r, l)));
       end
@@ -103,7 +104,9 @@
   endfunction
 
   // Sets TRK_EN and polls until the restart's settle has handed over. Settle
-  // may report, so SETTLE_OK is returned rather than required.
+  // may report, so SETTLE_OK is returned rather than required. A write that
+  // meets a stop still in progress finds tracking and no settle yet, so the
+  // poll ends only after STATUS.BUSY has been seen.
   task automatic hold_restart(string what, output bit settled, output longint clocks);
     bit [31:0] word;
     bit [31:0] state;
@@ -131,7 +134,7 @@
         tb_error($sformatf("%s: STATUS 0x%08h %0d clocks after the restart", what, word, RUN_LIMIT));
         break;
       end
-    end while (word[0] || !word[1] || state[1:0] != 2'd3);
+    end while (!busy_seen || word[0] || !word[1] || state[1:0] != 2'd3);
     clocks = longint'(cycle - start);
     if (!settle_seen || !busy_seen)
       tb_error($sformatf("%s: the restart did not pass through settle (TRK_STATUS state 2 %0s, STATUS.BUSY %0s)",
@@ -153,11 +156,12 @@
     end
   endtask
 
-  // Tracking target over HOLD_CHECK_CLOCKS from now, after HOLD_RECOVER_CLOCKS
-  // of recovery when settle reported.
+  // Tracking target over HOLD_CHECK_CLOCKS from now, after some clocks of
+  // recovery when settle reported.
   task automatic hold_track_after(string what, bit settled, output real read_worst,
-                                  output real write_worst, output int over);
-    if (!settled) wait_clocks(HOLD_RECOVER_CLOCKS);
+                                  output real write_worst, output int over,
+                                  input int recover = HOLD_RECOVER_CLOCKS);
+    if (!settled) wait_clocks(recover);
     track_clear();
     track_sampling = 1;
     wait_clocks(HOLD_CHECK_CLOCKS);
