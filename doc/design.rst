@@ -169,6 +169,12 @@ group's targets then go to a four-entry queue, whose space a group reserves
 when its visit starts, so the pipeline never stalls. Each entry carries the
 step limit of the pass that wrote it. ``gly_trk`` adds half the pass interval
 to ``LEAD`` in a register, so the lead multiply sees one 16-bit operand.
+The loop settings (the shifts, ``DET_GAIN``, ``DIR_MIN``, the vote counts,
+the settle check and bound, ``WR_GAIN``, ``LEAD`` and ``OSC_BOUND``) reach
+both loops through a copy in ``gly_trk`` flops, one clock behind the
+registers. The registers refuse writes while a step runs or tracking is on,
+so the copy is exact, and the loop arithmetic starts from a flop rather than
+from a port.
 
 ``gly_trk_vote`` counts votes per (rank, lane) in two stages (popcount, then
 accumulate) and stops adding once a collection is full. It keeps the clock of

@@ -1,14 +1,15 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who worked
-concrete cases through it. A second reading of the plan and the requirements
-added the S rows, and a review of a tracking redesign the T rows (T6 and T7
-were found after that redesign was built). The F rows are faults found in
-the built design by cases from outside the project. Each row gives the failing case,
-its severity, the fix that the design carries (or why there is none), and the
-test or run that covers it. Test names are those of the top-level test list
-(``make test``) unless a make target is named.
+Each row is a case that made the plan or the design fail, with its
+severity, the fix that the design carries (or why there is none) and the
+tests or runs that exercise it. The R rows were found by working concrete
+cases through the plan before any RTL was written, the S rows in a second
+reading of the plan and the requirements, and the T rows in a reading of a
+tracking redesign (T6 and T7 after that redesign was built). The F rows are
+faults of the built design, found with cases from outside the project. Test
+names are those of the top-level test list (``make test``) unless a make
+target is named.
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +19,7 @@ test or run that covers it. Test names are those of the top-level test list
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Exercised by
    * - R1
      - Latency measured at one sampling phase: with 0.35 UI eyes only about a
        quarter of the lanes match, so the step fails, and the median can land a
@@ -42,7 +43,13 @@ test or run that covers it. Test names are those of the top-level test list
      - high
      - The timeout is reported when the bound expires. Cleanup withdraws the
        request, leaves the restore as a pending update and has its own bound.
-     - ``grant_timeout``, ``abort_pending``, ``stuck_cleanup``
+     - ``grant_timeout``, ``abort_pending``, ``stuck_cleanup``,
+       ``timeout_vref``, ``abort_write``, ``abort_table`` to
+       ``abort_write_eye``, ``abort_early``, ``abort_middle``,
+       ``abort_exit``, ``abort_settle``, ``abort_settle_traffic``,
+       ``abort_track``, ``stop_precharge``, ``settle_stop_reads``,
+       ``abort_exit_range``, ``stop_probe_table`` to ``stop_probe_settle``,
+       ``exit_range_probe``
    * - R4
      - A reset of the block alone mid-pass leaves a row open and the DRAM in a
        training mode, so the next program times out.
@@ -85,15 +92,17 @@ test or run that covers it. Test names are those of the top-level test list
        and the write loop one per group, and both write targets extrapolated
        ``TRK_PRED.LEAD`` clocks ahead, so a code moves by the full two steps
        in each window instead of lagging.
-     - ``track_target``, ``track_settle`` (both failing and listed in the
-       known issues), ``track_target_low_jitter``
+     - ``track_target``, ``track_target_low_jitter``, ``track_settle``,
+       ``track_stop``, ``settle_offset``, ``settle_no_drift``,
+       ``track_restart_drain``
    * - R10
      - A pending window request blocks the oscillator reads, so write tracking
        starves.
      - high
      - The controller accepts injected commands until it starts to drain, and
        the oscillator job runs on its own period.
-     - ``track_target`` (prints the age of the count used at each window)
+     - ``track_target`` (checks the age of the count used at each window),
+       ``track_osc_bound``
    * - R11
      - Largest-error-first as a 40-way compare tree misses the clock.
      - medium
@@ -286,7 +295,8 @@ test or run that covers it. Test names are those of the top-level test list
        group keeps the clean phase with the lower expected edge, because noise
        near an edge can only move the match later.
      - ``gate_short_preamble``, ``gate_short_preamble_one_read``,
-       ``make unit-lvl`` (``gate_toggle``)
+       ``gate_probe_preambles``, ``gate_probe_alias``,
+       ``make unit-lvl`` (the ``gate_toggle`` cases)
    * - F2
      - A stop of tracking after which the drift has come to rest: the
        restart advanced every phase by the kept rate over the stop, settle's
@@ -298,7 +308,9 @@ test or run that covers it. Test names are those of the top-level test list
      - A restart initialises both loops as a program's settle does (phase
        from the active code, no rate), and a write count corrects at most its
        own rate error after any gap.
-     - ``track_restart_hold``, ``track_stop``, ``abort_track``,
+     - ``track_restart_hold``, ``track_restart_probe_short``,
+       ``track_restart_probe_long``, ``track_restart_probe_reverse``,
+       ``track_restart_probe_grid``, ``track_stop``, ``abort_track``,
        ``make unit-trk`` (``restart_still``)
    * - F3
      - A table PRE without ``PRE_ALL`` whose COL field holds bit 10 reached
@@ -323,7 +335,8 @@ test or run that covers it. Test names are those of the top-level test list
      - A range counts as run to its end from the clock after its last
        command's acceptance, through a completion pulse of the job port that a
        stop never gives.
-     - ``abort_exit_range``, ``make unit-seq`` (``abort_exit_delay``)
+     - ``abort_exit_range``, ``make unit-seq`` (``abort_exit_delay0`` to
+       ``abort_exit_delay10``)
    * - F6
      - The minimum port delays of the unit layouts (50 ps in and out) loosened
        hold at every output by about 60 ps against a neighbour's flop that

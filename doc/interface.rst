@@ -624,9 +624,10 @@ The beat search always runs both positions, fine phase ``p = 0`` first and
 then ``p = 2^(FINE_W-1)``. A group is clean at a phase when it has an offset
 ``o`` there and the window of every read of the position equals the first
 read's window in bits 0 to ``o + PAT_LEN - 1``, so that every read has its
-lowest match at ``o``. A glitch before the preamble never produces a match,
-because the whole pattern must match, but a glitch that is not the same in
-every read spoils the phase. At a clean phase the rising edge is expected
+lowest match at ``o``. A glitch before the preamble produces a match only
+when the glitch and the preamble together read as the pattern, as a glitch
+two beats before the one-clock preamble does with a toggling pattern. A
+glitch that is not the same in every read spoils the phase. At a clean phase the rising edge is expected
 within about half a UI of
 
 ``x0 = (B + o + e0) * 2^FINE_W + p - 2^(FINE_W-1)``.
@@ -1119,6 +1120,12 @@ as described above, so the codes that it has applied stay and the others stay
 pending until the next window, and cleanup runs the exit range by the rule
 above. An abort or a timeout during the write eye's oscillator measurement lets
 that measurement run to its end, and the rank keeps the baseline it gives. The
+measurement begins a few clocks after the exit range has run to its end and
+before its first command is presented. A stop that falls after the exit
+range's last command has been accepted and before that first command may
+therefore find the measurement begun or not. Either the whole measurement is
+sent, as the only commands first presented after the stop, or none of it is
+sent and the rank keeps the baseline it had. The
 latency step writes the read codes back to their values at its start as the
 last part of its body, and cleanup repeats that write-back if it has not
 completed, so its read codes always return to those values.

@@ -21,9 +21,9 @@ hold:
 * every ``ERROR`` line of the log, with its clock removed, contains one of the
   stems as a fixed string.
 
-A watchdog time-out, a bound checker error, a command stream error, a
-simulator error, a crash or a missing log fails the run whatever the bullet
-says, and so does any line that no stem matches. Unit testbenches are not
+A watchdog time-out, a bound checker error, a reference model error, a
+command stream error, a simulator error, a crash or a missing log fails the
+run whatever the bullet says, and so does any line that no stem matches. Unit testbenches are not
 listed, because their logs share no end line, so a failing unit testbench
 fails the run.
 
@@ -83,40 +83,83 @@ runs whose register writes differed by two.
   grants every 8,000 clocks, hands over after 146,017 clocks, and the worst
   errors after it are 2.50 steps read and 2.50 write, with no lane over.
 
+* ``gate_probe_latency`` fails on ``preamble edge less FRACTION``. In every
+  group the block's code or failure is the one that the specification's rule
+  gives for the DQS windows seen at the ports, so the misses are those of
+  the rule. With ``LATENCY`` one beat above the round trip, which the
+  latency step's alignment rule reports when every lane's read eye lies in
+  the upper half of the code range, each gate read's window starts one beat
+  late. The fine search reads 0 at every code before the window, so the
+  rising edge of a preamble that starts high (one-beat, one-clock and
+  DDR4-style) is never seen. The gate then lands on the window's first beat,
+  1 UI less the DQS offset late (4 steps at an offset of 0.94 UI, half a UI
+  at 0.5 UI, a whole UI near 0), or, where the one-clock preamble is already
+  low at that beat, on the burst's first toggle 2 UI late. Below a DQS
+  offset of half a UI the half-UI phase does not see the pattern's first
+  beat either, so with one read a wrong sample among the toggles matched the
+  two-clock pattern 8 UI late. At one beat high 87 of 320 groups were off
+  the edge and 88 failed, and at one beat low none missed or failed. With a
+  glitch of 1 UI two beats before the one-clock preamble and ``LATENCY`` one
+  beat low, glitch and preamble read 1, 0, 1, 0 and match the pattern 2 UI
+  early, so 44 of 80 groups took the glitch (1.5 to 2 UI early). The same
+  glitch before the two-clock preamble was never taken. On the fine5 and
+  fine7 training-only builds (four groups) the test failed in the same way,
+  with 25 and 27 of 160 groups off the edge.
+
+* ``exit_range_probe`` fails on
+  ``first presented after it: none, cleanup allows MRW 60=5a`` and
+  ``first presented after it: none, cleanup allows ACT b5 r1b8 RD b5 c40 PRE b5 c0``.
+  When an exit range ends with a ``WAIT`` entry, a stop that lands after
+  the range's last command has been accepted and before that ``WAIT`` has
+  run out leaves the range as it is, although by the specification the
+  range has not run to its end and must be sent again from its first entry.
+  With the exit range MRW MR60 (``WAIT`` 1) and ``WAIT`` 5, the MRW was
+  accepted in clock 51,909, the ``ABORT`` write completed in clock 51,910,
+  the step ended ``ABORTED`` in clock 51,911 and cleanup sent nothing, where
+  the range runs out in clock 51,916 at the earliest. All 5 stops by
+  ``ABORT`` and all 5 by the step bound between the clock after the MRW's
+  own ``WAIT`` and the run-out fail this way, and 2 stops under
+  backpressure. The range ``ACT``, ``RD``, ``PRE`` and ``WAIT`` 4 fails in
+  the same way at the 4 clocks after its ``PRE`` (4 stops each way).
 
 Features not built
 ------------------
 
-* ``make pnr`` lays out the eight units one at a time, each at the layout
-  size (one rank of four groups of four bits) from the one configuration and
-  constraint file. Four units are finished with the present design and
-  constraints and pass ``syn/check_pnr.sh``: every net routed, no router DRC
-  violation, and no negative setup or hold slack at either corner (slack in
-  ps).
+* Neither the default build nor the whole top is laid out, and a path that
+  crosses units is timed per unit only. ``make pnr`` lays out the eight
+  units one at a time, each at the layout size (one rank of four groups of
+  four bits) from the one configuration and constraint file. All eight are
+  finished with the present design and constraints and pass
+  ``syn/check_pnr.sh``: every net routed, no router DRC violation, and no
+  negative setup or hold slack at either corner (slack in ps). The run time is that of the whole flow, placement on two cores and
+  detailed routing on two to five.
 
-  ========  ======  ==========  ================  ================  ======
+  ========  ======  ==========  ================  ================  =======
   Unit      Cells   Area (um2)  Slow setup/hold   Fast setup/hold   Run
-  ========  ======  ==========  ================  ================  ======
+  ========  ======  ==========  ================  ================  =======
   gly_seq   2,622   476         +251 / +30        +502 / +17        14 min
   gly_lvl   8,158   1,235       +838 / +40        +1,332 / +23      27 min
   gly_cmd   14,786  2,131       +232 / +41        +494 / +22        57 min
   gly_eye   19,763  2,659       +438 / +66        +596 / +18        131 min
-  ========  ======  ==========  ================  ================  ======
+  gly_regs  24,176  4,418       +90 / +45         +428 / +5         74 min
+  gly_trk   49,719  8,880       +96 / +31         +962 / +20        97 min
+  gly_upd   11,086  1,588       +109 / +33        +451 / +21        62 min
+  gly_cmp   18,939  2,894       +62 / +33         +424 / +16        75 min
+  ========  ======  ==========  ================  ================  =======
 
   gly_seq's setup slack fell from +718 ps because the stop of settle now
   reaches gly_trk in the clock in which the sequencer takes it, through the
-  step timer's compare and the cleanup entry. gly_upd was stopped twice by
-  the machine's out-of-memory killer in detailed routing, at 4.9 GB, while
-  testbench builds ran beside it; its earlier run met timing after global
-  routing (+203 ps setup and +40 ps hold at the slow corner). gly_trk was in
-  the first pass of detailed routing after more than two hours, at 12 GB,
-  with about 6,800 violations at 80 % of the pass, when these figures were
-  taken; gly_upd, gly_regs and gly_cmp have not been laid out with the
-  present settings. The ledger head
-  of gly_cmd has 1,006 ps of setup slack at the slow corner.
+  step timer's compare and the cleanup entry. The ``phyupd_ack`` input of gly_upd
+  has 1,143 ps of setup slack at the slow corner. Detailed routing
+  of gly_regs and gly_trk takes 12 to 16 GB, so two of them cannot run side
+  by side on a machine of 23 GB. The ledger head of gly_cmd has 1,006 ps of
+  setup slack at the slow corner.
 * A unit has 3,900 to 5,200 port bits, most of them the configuration and
   code interfaces, and most without a load. Its die is sized for its pins,
   placed two tracks apart, so the cells fill a small part of the core.
+  gly_trk is the exception, with a die sized for a utilization of about
+  37 %, because at the die its pins need its cells fill 58 % of the core
+  and detailed routing did not finish in hours.
 
 Missed targets
 --------------
@@ -127,7 +170,7 @@ Missed targets
   over), but not over channels and ramp phases. ``make sweep-tracking`` ran
   ``track_target`` on 24 further channels, each with a rising and a falling
   ramp that starts 0 to 8,000 clocks after hand-off at a drawn phase against
-  the grant grid: the worst read error was 2.38 to 4.47 steps (median 3.20
+  the grant grid. The worst read error was 2.38 to 4.47 steps (median 3.20
   rising and 3.12 falling), over 3 steps in 31 of the 48 runs, and the write
   error stayed within the target (worst 2.80). ``make sweep-scenarios`` ran
   four scenarios on 6 further channels each, with the tests' own gap and
@@ -150,18 +193,18 @@ Missed targets
   and keeps no margin under 3 steps of jitter. The target is therefore
   missed on such channels (worst 2.07 steps), and the model cannot show a
   miss under one step.
-* Clock: the default build meets 2.78 ns at the floorplan stage only (for
-  the design before the gate, restart and cleanup changes), and routed
-  timing exists for gly_seq, gly_lvl and gly_cmd alone. The earlier layout of
-  the whole top at the layout size met setup and hold after clock-tree
-  synthesis, and after global routing missed hold by up to 2.6 ps at two
-  inputs of an oscillator baseline memory macro at the fast corner. A unit
+* Clock: the default build meets 2.78 ns at the floorplan stage only, and
+  routed timing exists for gly_seq, gly_lvl, gly_cmd and gly_eye alone. The
+  default build's synthesis (495,110 cells) and floorplan-stage timing
+  (+454 ps) come from one ``make synth`` run of the present design, which
+  took 76 minutes beside two layout jobs, most of it in ABC mapping. The
+  earlier layout of the whole top at the layout size met setup and hold
+  after clock-tree synthesis, and after global routing missed hold by up to
+  2.6 ps at two inputs of an oscillator baseline memory macro at the fast
+  corner. A unit
   laid out alone is timed with 1,000 ps of each period given to the
   neighbour at every port, so a path that crosses units is not timed as a
   whole.
-* The default build's synthesis (495,110 cells) and floorplan-stage timing
-  (+454 ps) come from one ``make synth`` run of the present design, which
-  took 76 minutes beside two layout jobs, most of it in ABC mapping.
 
 Weaknesses
 ----------
@@ -193,9 +236,13 @@ Weaknesses
   so their coverage is not measured.
 * The corner builds of the test target use four groups and train two
   channels each.
+* The gate probes (``gate_probe_preambles``, ``gate_probe_alias`` and
+  ``gate_probe_latency``) run in the test target on the default build only.
+  On the fine5 and fine7 training-only builds they were run by hand, where
+  the first two passed and the third failed as listed above.
 * The ``phyupd_ack`` input and the ledger head feed several thousand flop
-  enables. In the units laid out alone, ``phyupd_ack`` has 1,119 ps of setup
-  slack at the slow corner and 1,438 ps at the fast one after global routing
+  enables. In the units laid out alone, ``phyupd_ack`` has 1,143 ps of setup
+  slack at the slow corner and 1,472 ps at the fast one in the routed layout
   of gly_upd, and the ledger head 976 and 1,368 ps after placement of gly_cmd
   with an ideal clock. In the default build they are timed at the floorplan
   stage only, without the wires of a placement.
@@ -249,7 +296,8 @@ Weaknesses
 * The sequencer unit testbench drives every step kind, settle, hand-off,
   restart, abort, timeout and stuck cleanup through models whose timing is
   its own. It does not check the DRAM's rows and training modes after a
-  cleanup, and it runs no abort during a step's exit range.
+  cleanup, and its only aborts during an exit range are those of a table
+  step (``abort_exit_delay0`` to ``abort_exit_delay10``).
 * The command unit testbench ties the command hold low. The hold is checked
   at its source by the update unit testbench (it leads every training and
   firmware request by a clock) and at the command port by
@@ -295,6 +343,10 @@ Weaknesses
   ramps before the stops, whose grants are prompt: 3.52 and 3.59 steps read
   and 2.66 and 2.43 write. The test checks the target after each restart,
   because its stimulus is the restart over which the drift came to rest.
+  The ``track_restart_probe_*`` tests report the ramps before their stops in
+  the same way (up to 3.56 steps read under prompt grants, and 3.28 and
+  3.45 under grants every 8,000 clocks where a ramp reverses the drift that
+  tracking had learned).
 * A restart starts both loops without a rate, so a drift that runs on
   through a stop is learned again after it. The write loop's model puts the
   worst write error after such a restart at 4.14 steps with settle's windows
@@ -303,7 +355,22 @@ Weaknesses
   about twice the ramp and hands codes over up to 2.4 steps ahead. The
   restarts under a running ramp that the tests run stay within the target
   (``track_restart_slow`` 2.50 read and write after its restart,
-  ``track_stop``, ``abort_track``, ``track_restart_drain``).
+  ``track_stop``, ``abort_track``, ``track_restart_drain``), and so do the
+  restarts of the ``track_restart_probe_*`` tests whose drift runs on, or
+  reverses, at half or a quarter of the ramp's rate (at most 2.78 steps read
+  and 1.68 write).
+* Settle corrects the write codes only after its last round, and a restart's
+  settle under grants every 8,000 clocks takes about 136,000 clocks, so a
+  write drift that runs on through such a restart carries the write centres
+  away from codes that do not move meanwhile. In
+  ``track_restart_probe_grid``, under a quarter step per 4,000 clocks, write
+  codes used up to 0.65 of their eye's half-width, which fits the drift over
+  its 30,000-clock stop and that settle (about 10 steps). The test records
+  the worst share and not its clock, so where it fell is reasoned, not
+  measured. Under the tracking ramp the same settle would leave write codes
+  about 34 steps off, beyond every eye of the envelope (by reasoning, not
+  run). ``track_restart_slow`` runs such a restart and does not check the
+  eyes.
 * The first oscillator count after a baseline, when it comes less than
   65,535 clocks later, turns any shift since the baseline into rate, so a
   static shift of 4 steps moves rank 1's write codes 5 steps in
@@ -311,13 +378,12 @@ Weaknesses
 * A count read through a lane outside its eye passes ``OSC_BOUND`` in most
   cases, and in settle its target is applied in full.
 * ``bash .ci/run`` has not been run on 2 cores. On a clean clone with 8
-  cores, with two layout jobs of two cores each beside it, it took 20
-  minutes 6 seconds and 115 CPU-minutes (user plus system). A later run of
-  the same design beside one layout job in detailed routing (12 GB) took
-  32 minutes 55 seconds and 171 CPU-minutes, over the 150 CPU-minute
-  budget, so a 2-core machine may need more than an hour and a half. An earlier run of an earlier design took 229
-  CPU-minutes beside a synthesis job, so the CPU time moves with the load
-  of the machine.
+  cores and an empty compiler cache, with two layout jobs of two cores each
+  beside it at low priority, it took 20 minutes 31 seconds and 113
+  CPU-minutes (user plus system). The CPU time moves with the load of the
+  machine. A run of an earlier design beside a layout job in detailed
+  routing took 171 CPU-minutes, over the 150 CPU-minute budget, so a run on
+  a loaded 2-core machine may pass the budget.
 * A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is
   checked at the top level by ``stop_apply_withheld`` with the test's own
   timing of the grants, and in the update and sequencer unit testbenches.

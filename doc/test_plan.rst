@@ -1,7 +1,7 @@
 Test plan
 =========
 
-Gully-PHY is verified at the top level by a directed SystemVerilog testbench.
+Gully-PHY is tested at the top level by a directed SystemVerilog testbench.
 The block runs against behavioural models of the DRAM, the channel with its
 slices and the controller. Every expected value comes from a transaction-level
 reference model or from the channel model's truth, never from the design. Seven
@@ -9,28 +9,24 @@ bound checkers carry the block's invariants as concurrent assertions and are
 active in every test.
 
 Every test is self-checking, runs on a fixed seed with controller backpressure
-on, and ends with one summary line (``SUMMARY <name>: ...``) followed by
-``TEST <name> PASSED`` or ``TEST <name> FAILED``. A test fails when any check
-of its own, any bound checker, any command stream check or the DRAM model's
-command check fails. The DRAM model reports every command that breaks the
-controller's timing (``act_to_rd``, ``pre_to_act``, read bursts on the bus),
-an ACT to an open bank, a RD or WR to a closed bank, and an ACT, RD or MRR
-while the rank is in a leveling mode (see "DRAM model" in the testbench
-description). Every run starts from random initial state
-(``+verilator+rand+reset+2``) with a Verilator seed of its own, drawn from
-the test name.
+in at least part of the run, and ends with ``TEST <name> PASSED`` or
+``TEST <name> FAILED``. Every test except ``smoke`` prints one summary line
+(``SUMMARY <name>: ...``) before that line. A test fails when any check of its
+own, any bound checker, any command stream check or the DRAM model's command
+check fails. The DRAM model reports every command that breaks the controller's
+timing (``act_to_rd``, ``pre_to_act``, read bursts on the bus), an ACT to an
+open bank, a RD or WR to a closed bank, and an ACT, RD or MRR while the rank
+is in a leveling mode (see "DRAM model" in the testbench description). Every
+run starts from random initial state (``+verilator+rand+reset+2``) with a
+Verilator seed of its own, drawn from the test name.
 
 Running
 -------
 
-From the repository root::
-
-   verilator --binary --timing --assert -Wno-fatal -f rtl/gly.f -f dv/dv.f \
-       --top-module gly_tb -Mdir build/ver/obj -o gly_tb
-   build/ver/obj/gly_tb +TEST=<name> +SEED=<n>
-
-The seed defaults to 1. ``+MAX_CYCLES`` sets the watchdog (5,000,000 clocks
-by default).
+``make run-<name>`` builds the testbench and runs one test, and
+``make test`` runs the whole list. A build by hand and the plusargs,
+``+SEED`` and the watchdog's ``+MAX_CYCLES`` among them, are given in
+"Building and running" in the testbench description.
 
 Reference model
 ---------------
@@ -138,37 +134,41 @@ and is counted into the test result.
        ``STATUS.BUSY`` within 8 clocks.
    * - ``gly_chk_order``
      - Order of the block's own work, from the ports alone: the command port,
-       the update handshake, the code outputs, and APB as the testbench
-       drives it (a copy of the configuration from completed writes, and
-       ``STATUS`` and ``STEP_STATUS`` as the testbench reads them). A code
-       output changes only in the clock after one in which ``phyupd_req`` and
-       ``phyupd_ack`` are both 1. From each ``START`` the checker follows the
-       program rank by rank: every table range in order, then the step's
-       traffic position by position, where a position is the traffic between
-       two changes of the swept codes, then its exit range and, after a
-       write eye, the oscillator measurement. Every position runs exactly its
-       traffic (``2 * (HI - LO + 1)`` pattern reads, ``PASSES * N`` pattern
-       reads or WRs, ``READS`` gate reads or ``STROBES`` strobes), and every
-       read or write pass runs ACT, its WRs and RDs at ``TRAIN_COL + 16 i``,
-       and PRE. Latency phases are ``CENTRE + p * 2^(FINE_W-3)`` on every
-       lane, ``p`` from 0 to 7. The nominal read-eye sweep and the write-eye
-       sweep put one code on every lane, 0 to ``CODE_MAX``, the read sweep at
-       the nominal Vref on every group. The other Vref points follow in walk
-       order with one Vref on every group, and at each point every lane walks
-       from a start code (down, then up from the code above the start, then
-       back to the start), or scans at ``k * 2^(FINE_W-2) + 2^(FINE_W-3)`` for
-       at most 16 positions and then walks, and the point ends at the
-       position at which every lane has finished. Leveling runs four coarse
-       positions at ``k * 2^FINE_W``, then the mid range, then the fine
-       search. The gate step runs a whole-UI beat position, then a half-UI
-       one, then the fine search. In a fine search every group that
-       moves goes up one code per position from a start on the half-UI grid
-       (or 0), never moves again once it stops, and moves ``2^(FINE_W+1)``
-       times unless its window is clipped at 0 or at the top of the range,
-       and the search ends with its longest window. After ``CTRL.ABORT`` the only commands are the one
+       the update handshake, the code outputs, and APB as the testbench drives
+       it (a copy of the configuration from completed writes, and ``STATUS``
+       and ``STEP_STATUS`` as the testbench reads them). A code output changes
+       only in the clock after one in which ``phyupd_req`` and ``phyupd_ack``
+       are both 1. From each ``START`` the checker follows the program rank by
+       rank: every table range in order, then the step's traffic position by
+       position, where a position is the traffic between two changes of the
+       swept codes, then its exit range and, after a write eye, the oscillator
+       measurement. Every position runs exactly its traffic
+       (``2 * (HI - LO + 1)`` pattern reads, ``PASSES * N`` pattern reads or
+       WRs, ``READS`` gate reads or ``STROBES`` strobes), and every read or
+       write pass runs ACT, its WRs and RDs at ``TRAIN_COL + 16 i``, and PRE.
+       Latency phases are ``CENTRE + p * 2^(FINE_W-3)`` on every lane, ``p``
+       from 0 to 7. The nominal read-eye sweep and the write-eye sweep put one
+       code on every lane, 0 to ``CODE_MAX``, the read sweep at the nominal
+       Vref on every group. The other Vref points follow in walk order with
+       one Vref on every group, and at each point every lane walks from a
+       start code (down, then up from the code above the start, then back to
+       the start), or scans at ``k * 2^(FINE_W-2) + 2^(FINE_W-3)`` for at most
+       16 positions and then walks, and the point ends at the position at
+       which every lane has finished. Leveling runs four coarse positions at
+       ``k * 2^FINE_W``, then the mid range, then the fine search. The gate
+       step runs a whole-UI beat position, then a half-UI one, then the fine
+       search. In a fine search every group that moves goes up one code per
+       position from a start on the half-UI grid (or 0), never moves again
+       once it stops, and moves ``2^(FINE_W+1)`` times unless its window is
+       clipped at 0 or at the top of the range, and the search ends with its
+       longest window. After ``CTRL.ABORT`` the only commands are the one
        already presented, the precharge of an open row (in the bank of the
        last ACT, or of all banks) and the step's whole exit range, and no
-       training window is requested. A gate read is
+       training window is requested. An abort after a step's last command
+       and before the next step's first may end either step, so the exit
+       range may be the next step's. An oscillator measurement that has
+       presented its first command runs to its end, and after a stop that
+       follows the write eye's exit range it may still be sent whole. A gate read is
        presented no earlier than ``1 + GATE_CFG.GAP`` clocks after the
        previous one was accepted, and the first command of the oscillator
        read range is accepted at least ``TRK_OSC.WAIT`` clocks after the last
@@ -190,6 +190,9 @@ and is counted into the test result.
      - The valid and ready rule for one internal link. It is instantiated by
        ``gly_chk_handshake`` for each job and shadow-write link.
 
+One further bound checker, ``gly_chk_cover``, holds the cover properties of
+"Cover points" that belong to no invariant checker.
+
 The 8-clock slack of the progress checker covers the clocks between a step
 boundary and the first cycle of the step, which the ports do not show. A
 program of ``E`` entries run for ``R`` ranks therefore completes within
@@ -197,12 +200,14 @@ program of ``E`` entries run for ``R`` ranks therefore completes within
 by timeout or abort. The tests measure the exact figures (2 clocks after the
 boundary for a timeout, ``CLEANUP_TIMEOUT`` exactly for stuck).
 
-Every checker was shown to fail, in two ways. A stub of the top with the same
-ports and interface instances was driven through one violation of each
-property and one legal case, and each checker fired on the violation only.
-Then a copy of the real top, kept outside the repository, was built with
-one-line faults chosen at run time, and each fault was run against the test
-named below.
+The checkers of the table other than ``gly_chk_order`` were shown to fail in
+two ways when they were first written. A stub of the top with the same ports
+and interface instances was driven through one violation of each property and
+one legal case, and each checker fired on the violation only. Then a copy of
+the real top, kept outside the repository, was built with one-line faults
+chosen at run time, and each fault was run against the test named below.
+Properties added to a checker after these runs are not part of them, and no
+fault of the copy was aimed at ``gly_chk_window``.
 
 .. list-table::
    :header-rows: 1
@@ -242,16 +247,16 @@ testbench description.
 Command monitor
 ---------------
 
-A monitor in the test layer records every accepted command with its clock
-and every window, and splits the stream at each step end. When a step ends
-with ``OK`` or ``ITEM_FAIL`` its commands are checked by the reference
-model. Within each command-table range the clocks between two accepted
-commands must be at least one plus the first entry's ``WAIT`` and the
-``WAIT`` of every ``WAIT`` entry between them. For a latency step the monitor also checks that the read codes are
-back at their values from the program start. In the read-eye test with early
-window closes it checks that every pattern read of a sweep at the nominal
-point meets equal read codes on all lanes, which shows that no traffic ran
-while part of a position was still pending.
+A monitor in the test layer records every accepted command with its clock and
+every window, and splits the stream at each step end. When a step ends with
+``OK`` or ``ITEM_FAIL`` its commands are checked by the reference model.
+Within each command-table range the clocks between two accepted commands must
+be at least one plus the first entry's ``WAIT`` and the ``WAIT`` of every
+``WAIT`` entry between them. For a latency step the monitor also checks that
+the read codes are back at their values from the program start. In the
+read-eye test with early window closes it checks that every pattern read of a
+sweep at the nominal point meets equal read codes on all lanes, which shows
+that no traffic ran while part of a position was still pending.
 
 Tests
 -----
@@ -266,6 +271,13 @@ Main path and robustness
    * - Test
      - Stimulus
      - Checks
+   * - ``smoke``
+     - The gentle channel and controller of "Smoke test" in the testbench
+       description. Latency preset, a table step and a read-eye sweep on
+       rank 0 at one Vref point.
+     - Both steps ``OK``, ``PROG_DONE``. Every lane centred within 2 steps,
+       with its read code equal to its reported centre. The same test runs on
+       the netlist (see "Synthesized netlist").
    * - ``read_eye``
      - Channel over the whole target envelope (lane skew to 1.5 UI, group
        skew to 3 UI, eyes of 0.35 to 0.6 UI, jitter of 3 steps). Latency
@@ -480,6 +492,43 @@ range for a feedback noise of 3 steps.
        the gate rules to the DQS windows seen at the ports, and the block
        must match its beat codes, fine window, failures and final codes
        exactly. The step ends ``ITEM_FAIL`` exactly when a group failed.
+   * - ``gate_probe_preambles``
+     - Sixteen channels with one gate step on both ranks each. ``PRE_BEATS``
+       takes every value from 1 to 15 with a preamble of that length, DDR5's
+       setting where there is one and otherwise low beats ending in 1, 0, 1,
+       0, and the sixteenth channel has the DDR4-style two-clock preamble
+       (high for three UI, then low). ``PAT_LEN`` is drawn from
+       ``PRE_BEATS + 1`` to 31, so that long patterns reach past the 16
+       toggles into the low DQS after them. ``READS`` (1 to 15), ``FRACTION``
+       (0 to 255), ``GAP`` (from the least that holds the preamble and a
+       1.5 tCK postamble up to 15) and ``LVL_CFG.STABLE`` (from the noise
+       width up to 15) step through their ranges. The DQS jitter peaks at 3
+       steps, split between the burst and each sample, or at 2 steps. DQS
+       offsets lie within 3 steps of 0, of 1 UI and of the half UI, or are
+       drawn.
+     - As ``gate_short_preamble``, with the peak DQS jitter (the noise width
+       less one) as the tolerance.
+   * - ``gate_probe_alias``
+     - Twenty channels with patterns that match again one, two or four UI
+       later: the one-clock preamble with ``PAT_LEN`` 1, 2, 3, 8, 17, 18, 19
+       and 31, a one-beat preamble (high) with ``PAT_LEN`` 1 to 3, the
+       DDR4-style preamble with ``PAT_LEN`` 1 and 2 (all ones), the
+       three-beat preamble 0, 1, 0 with ``PAT_LEN`` 2, the four-beat
+       preamble 1, 0, 1, 0 (a copy of the toggles) with ``PAT_LEN`` 4 and
+       12, and eight-beat preambles of period four, 1, 1, 0, 0 with
+       ``PAT_LEN`` 1, 2 and 4 and 0, 0, 1, 1 with ``PAT_LEN`` 4. ``READS``
+       is 1 to 3 in most runs, and DQS offsets lie within 4 steps of 0 or
+       1 UI, or at the half UI.
+     - As ``gate_probe_preambles``.
+   * - ``gate_probe_latency``
+     - Sixteen channels with ``LATENCY`` one beat above or one beat below
+       the round trip, as the latency step may leave it, with the one-beat,
+       one-clock, two-clock, DDR4-style, three-clock and four-clock
+       preambles. Then four channels with a glitch of 1 UI two beats before
+       the one-clock or the two-clock preamble and ``LATENCY`` one beat low,
+       which puts the glitch inside the DQS window. ``READS`` 1 to 3, DQS
+       offsets as in ``gate_probe_alias``.
+     - As ``gate_probe_preambles``.
    * - ``centring_0`` to ``centring_9``
      - 40 seeded channels in the whole envelope (skews to 1.5 UI, group skew
        to 3 UI, eyes of 0.35 to 0.6 UI, jitter of 3 steps), full program on
@@ -505,9 +554,10 @@ range for a feedback noise of 3 steps.
        at 16 Vref points, write eye), settle, then 400,000 clocks in which
        read and write centres ramp one step per 4,000 clocks, with grants
        every 8,000 clocks and controller traffic to every rank. Jitter of 3
-       steps, drawn in whole steps in the second test, or 1 step in the
-       third. Read skews lie between -0.75 UI and a limit that leaves every centre 104 steps below the range end, so
-       the alignment rule picks the channel's latency.
+       steps, drawn in whole steps in the second test, or 1 step in the third.
+       Read skews lie between -0.75 UI and a limit that leaves every centre
+       104 steps below the range end, so the alignment rule picks the
+       channel's latency.
      - Read error against the true centre at the reported latency, and write
        error against the trained write centre plus the write drift since the
        rank's oscillator baseline, within 3 steps. Worst error printed per
@@ -635,6 +685,62 @@ range for a feedback noise of 3 steps.
        write code lies outside its eye, sampled every 50 clocks. The mean
        move of each rank's read codes in the first settle window of a
        restart is printed.
+   * - ``track_restart_probe_short``
+     - As ``track_restart_hold``, with ``OSC_BOUND`` 1,024, every read and
+       write skew clipped so that 16 steps of headroom lie on either side of
+       its centre, and prompt grants throughout. Three cases follow each
+       other in tracking. The read and write centres rise one step per 4,000
+       clocks for 32,000 clocks and come to rest as ``CTRL.TRK_EN`` is
+       cleared, which is set again 300 clocks later. They fall half a step
+       per 4,000 clocks for 32,000 clocks and go on falling through a stop of
+       2,000 clocks, the restart and its check. They rise half a step per
+       4,000 clocks for 32,000 clocks and fall a quarter step per 4,000
+       clocks from the clear through a stop of 8,000 clocks and on.
+     - Each restart as in ``track_restart_hold``. In every settle window of
+       the rounds that hold the rate (the first ``floor(ROUNDS / 4)``, told
+       from the settle reads before the window) no read or write code moves
+       by more than 2 steps. From the hand-off every read and write code
+       within the tracking target for 30,000 clocks, and where the write
+       drift came to rest during the stop, every write code within 1 step of
+       its trained centre plus the drift since its baseline. When settle
+       reports, the check starts after the time in which the read loop must
+       bring back a code from half the widest eye of the envelope (half the
+       detector's range per ``INTERVAL`` beyond it, then ``2^CHECK + 1``
+       intervals, and two steps per window under periodic grants): 18,432
+       clocks with prompt grants and 88,000 with grants every 8,000 clocks.
+       No read or write code outside its eye from the first hand-off to the
+       end. The clocks from each rank's last count read before the clear to
+       its first count read in settle are printed.
+   * - ``track_restart_probe_long``
+     - As above. The centres rise one step per 4,000 clocks for 32,000
+       clocks and go on for the first 12,000 clocks of a 60,000-clock stop,
+       then rest. They fall at that rate for 32,000 clocks and rest through a
+       stop of 90,000 clocks. They rise at that rate for 32,000 clocks and go
+       on for the first 10,000 clocks of a 25,000-clock stop, so that the
+       first count of settle comes 32,768 to 65,534 clocks after the last
+       count before the stop.
+     - As above.
+   * - ``track_restart_probe_reverse``
+     - As above, with tracking grants every 8,000 clocks and prompt grants
+       during the restart's settle. The centres rise half a step per 4,000
+       clocks for 40,000 clocks, then fall at that rate from the clear
+       through a stop of 45,000 clocks, the restart and its check. They rise
+       at that rate for 40,000 clocks, and from the clear through a stop of
+       100,000 clocks and on, the read centres rise and the write centres
+       fall a quarter step per 4,000 clocks. Then the read centres fall and
+       the write centres rise half a step per 4,000 clocks for 40,000 clocks,
+       and from the clear through a stop of 40,000 clocks and on the read
+       centres go on falling while the write centres rest.
+     - As above.
+   * - ``track_restart_probe_grid``
+     - As above, with grants every 8,000 clocks also during the restart's
+       settle. The centres rise half a step per 4,000 clocks for 40,000
+       clocks and rest through a stop of 50,000 clocks. They fall a quarter
+       step per 4,000 clocks for 40,000 clocks and go on at that rate
+       through a stop of 30,000 clocks, the restart and its check. They rise
+       half a step per 4,000 clocks for 40,000 clocks and rest through a
+       stop of 700 clocks.
+     - As above.
    * - ``track_late_grant``
      - Grants on the grid and the ramp. Once every code takes the full limit,
        one slot is granted 1,000 clocks late, then the grid itself moves by
@@ -657,14 +763,14 @@ tracking window opens, the target of every code is the channel's centre
 ``TRK_PRED.LEAD`` clocks later (the trained write centre plus the drift for
 write codes). A code whose target lies more than 2.75 steps away (the limit,
 half a step of rounding and a quarter step of phase noise) must move by
-exactly 2 steps toward it in that
-window, once it has taken the full limit in an earlier window since the ramp
-started. Windows that are cut short, or whose ``WIN_LEN`` is below the number
-of (rank, group) pairs, are counted but not failed. The frozen offset of a
-code is its offset from the centre right after the first window in which it
-took the full limit. The tests print per rank the codes due, the short ones,
-and the worst lane with its frozen offset. The three ``track_target`` tests
-report the window rule and the frozen offsets without failing on them, because the requirement's figure for those runs is
+exactly 2 steps toward it in that window, once it has taken the full limit in
+an earlier window since the ramp started. Windows that are cut short, or whose
+``WIN_LEN`` is below the number of (rank, group) pairs, are counted but not
+failed. The frozen offset of a code is its offset from the centre right after
+the first window in which it took the full limit. The tests print per rank the
+codes due, the short ones, and the worst lane with its frozen offset. The
+three ``track_target`` tests report the window rule and the frozen offsets
+without failing on them, because the requirement's figure for those runs is
 the tracking error. The ramp, gap, late-grant, traffic-mix and slow-restart
 tests fail on them.
 
@@ -788,6 +894,86 @@ Settle, hand-off and abort
        across it by backpressure may count either way, because the
        specification leaves that clock open. Runs that stop before, inside
        and after the range must all occur.
+   * - ``table_fields``
+     - 24 rounds of a table step on both ranks with 19 entries over entry,
+       mid and exit ranges, two of which wrap past entry 31. Types are drawn
+       from ``ACT``, ``RD``, ``WR``, ``PRE``, ``MRW``, ``MRR`` and ``WAIT`` in
+       a legal bank order, every field that the type ignores and every bit
+       outside the fields holds random values, and ``WAIT`` is 0 to 40.
+       The last twelve rounds run under backpressure.
+     - Every word reads back as its fields, other bits 0. Per rank the port
+       presents exactly the table's commands in order: rank, ``ACT`` bank and
+       row, ``RD`` and ``WR`` bank and column, ``WR`` data 0, ``PRE`` bank and
+       column 0 or bank 31 and column 0x400 with ``PRE_ALL``, ``MRW`` address
+       and data, ``MRR`` address, nothing for ``WAIT``. Each command of a
+       range is first presented no earlier than its predecessor's acceptance
+       plus one, its ``WAIT`` and the ``WAIT`` entries between them. Each
+       ``MRR_VALUE`` slot holds the value that the last ``MRR`` into it read.
+   * - ``stop_probe_table``, ``stop_probe_latency``, ``stop_probe_level``,
+       ``stop_probe_gate``, ``stop_probe_read_eye``, ``stop_probe_write_eye``,
+       ``stop_probe_settle``
+     - Rank 0 on the clean channel (no skew, no jitter, no feedback noise)
+       with every code preset at its channel value, one read of one pass per
+       position and one strobe or gate read. A clean-up table step, then the
+       step under test with its standard ranges and an exit range of a marked
+       MRW (``WAIT`` 2) and the MRW that ends its training mode, or settle
+       with 4 rounds of 16 reads, in which no lane fills a measurement, so
+       that settle moves no code and requests no window. The table step opens
+       a row with ``WAIT``
+       entries around its reads, and the read-eye and gate steps use
+       ``PAT_RD``. A run without a stop gives the timeline of the ready port.
+       ``CTRL.ABORT`` then lands on stop clocks taken in this order until the
+       clocks of their runs would pass 600,000: every clock of a program
+       shorter than 600 clocks, or else of the first 160 clocks after the
+       clean-up step, every clock from 2 before the exit range to 12 after
+       it, the request of the final window, the last compare, every fourth
+       clock to 3 after the program ends, 4 clocks between, clocks up to 10
+       from the final window request and the last compare, and the rest.
+       The eye steps (about 23,000 clocks) reach the third group only in
+       part. ``STEP_TIMEOUT`` lands on the same clocks, one run each, and 6
+       runs of either stop at random clocks, three of them in the first
+       stretch, run under backpressure, refresh and late grants.
+     - The step that the stop lands in ends in ``W + 1`` (``ABORT``) and has
+       ``ABORTED`` or ``TIMEOUT``, earlier entries ``OK`` and later ones
+       none, and the interrupt bit set. A settle stop writes no entry, and a
+       timeout or a settle stop names the step (``END`` for settle) and the
+       rank with item 0 in ``FAIL_INFO``. A stop between steps or after the
+       program is followed by no command. After a step stop the only
+       commands first presented after the stop clock are the precharge of a
+       row left open (its bank, column 0, no earlier than the last
+       command's ``WAIT`` and the compare of the last read), then the whole
+       exit range unless it has run to its end, then the rest of an
+       oscillator measurement that has begun, where a command first
+       presented in the stop clock may be the step's or cleanup's. After a
+       stop that follows the write eye's exit range and comes before the
+       measurement's first command, either nothing or the whole measurement
+       is sent.
+       ``phyupd_req`` is 0 from the second clock after the stop, the block
+       idle, not stuck, out of every training mode with no row open. After
+       the next window the codes equal their values at the step's start when
+       the stop came before the last compare, the final codes when it came
+       at or after the request of the final window, and one of the two
+       between them. The final codes are those of the reference run for the
+       leveling and gate steps, and the lane results for the eye steps,
+       because lanes outside their eye show random bits that can pass a
+       position. The latency step always restores.
+   * - ``exit_range_probe``
+     - One table step on rank 0 with an entry range of a precharge of all
+       banks and an MRW, and one of seven exit ranges: one MRW, two MRWs, an
+       MRW, MRR and MRW with ``WAIT`` 3 and 2, ``ACT``, ``RD``, ``WR`` and
+       ``PRE`` with the last ``WAIT`` 4, an MRW followed by a ``WAIT`` entry,
+       a range that starts with a ``WAIT`` entry and holds another, and
+       ``ACT``, ``RD``, ``PRE`` and a ``WAIT`` entry. ``CTRL.ABORT`` lands in
+       every clock from the ``START`` write to 3 clocks after the program
+       ends, ``STEP_TIMEOUT`` takes every value up to the program's length,
+       and four ``ABORT`` runs per range run under backpressure.
+     - As for the stop probes. The exit range is sent again from its first
+       entry when it was stopped part way or had not begun, and never once
+       its last command was accepted before the stop clock. When its last
+       entry is a ``WAIT`` of ``n`` clocks after a command with ``WAIT``
+       ``w`` accepted in clock ``A``, the range is sent again for a stop
+       before ``A + 1 + w + n`` and not for one from ``A + 3 + w + n``,
+       because the entry may add a clock and the stop clock itself is open.
 
 Restart, abort and meeting requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -797,10 +983,9 @@ traffic and grants every 8,000 clocks, under the read and write ramp of one
 step per 4,000 clocks once tracking runs. From the write that restarts
 tracking until the hand-off the controller grants at once, because settle
 needs a training window per round. Every restart is checked as in
-``track_stop`` and also against its settle reads (rounds of passes of
-``TRAFFIC.N`` to the ranks in turn until each has had 64, two measurements per
-rank). The watch of these tests fails any clock in which a tracking window is
-open while ``STATUS.TRACKING`` is 0.
+``track_stop`` and also against its settle reads as in ``settle_offset``. The
+watch of these tests fails any clock in which a tracking window is open while
+``STATUS.TRACKING`` is 0.
 
 .. list-table::
    :header-rows: 1
@@ -903,12 +1088,12 @@ Parameter corners
 
 The test target also builds the testbench at the corners of the tested range
 and runs one full-training test in each build. The corner builds define
-``GLY_TRAINING_ONLY``, so they hold the leveling and target classes of tests
-only. Each run trains two seeded channels in the whole target envelope with
-the full program (table, latency, leveling, gate, read eye over 16 Vref
-points, write eye) on every rank, and applies the checks of the centring
-tests: every read point within 2 steps and every write point within 3 of
-the channel's true centre, Vref by the model's choice, write DQS and gate
+``GLY_TRAINING_ONLY``, so they hold the leveling, target and gate probe
+classes of tests only. Each run trains two seeded channels in the whole target
+envelope with the full program (table, latency, leveling, gate, read eye over
+16 Vref points, write eye) on every rank, and applies the checks of the
+centring tests: every read point within 2 steps and every write point within 3
+of the channel's true centre, Vref by the model's choice, write DQS and gate
 codes on the channel's values.
 
 ======================  =====  ======  ==========  ======
@@ -975,12 +1160,19 @@ and write eye.
        ``abort_in_cleanup``
      - Abort after the second step end, after the second settle round,
        before any start, and twice two clocks apart.
+   * - ``abort_exit_delay0`` to ``abort_exit_delay10``
+     - A table step with a five-entry exit range, ``CTRL.ABORT`` 0 to 10
+       clocks after the exit range's job is accepted, from the range's first
+       command to past its last.
    * - ``timeout_read_eye``, ``timeout_latency``, ``timeout_window``,
        ``timeout_settle``
      - ``STEP_TIMEOUT`` of 600 clocks (1,200 for settle) with the eye engine,
        the latency evaluation, the update unit or settle never answering.
    * - ``timeout_with_abort``
      - An abort in the clock in which a gate step times out.
+   * - ``timeout_settle_start``
+     - Settle alone with a ``STEP_TIMEOUT`` of 1 clock, which ends it in the
+       clock in which the tracking unit starts it.
    * - ``stuck_cleanup``
      - ``CLEANUP_TIMEOUT`` of 200 clocks. The controller takes no job after
        the first one, an abort follows 4 clocks later, and the controller
@@ -1178,14 +1370,15 @@ A test that does not reach its cover point fails.
 Code coverage
 -------------
 
-The unit testbenches and the top-level testbench are built with Verilator
-line and branch coverage of the design and with the cover properties on
-(``dv/coverage/coverage.f``). Lines under ``dv/`` carry no coverage points.
-``make test`` therefore leaves one coverage data file beside the log of every
-top-level test and of every unit build, and ``make coverage`` only merges and
-reports them.
-A unit build with coverage off (``make unit-<name> UNIT_COVERAGE=0``, as the
-mutant rows run it) is placed under ``build/unit-nocov`` and is not read.
+The unit testbenches and the default top-level testbench are built with
+Verilator line and branch coverage of the design and with the cover
+properties on (``dv/coverage/coverage.f``). Lines under ``dv/`` carry no
+coverage points. ``make test`` therefore leaves one coverage data file beside
+the log of every test of the list and of every unit build, and
+``make coverage`` only merges and reports them. The corner builds have no
+coverage, and none of their runs is read. A unit build with coverage off
+(``make unit-<name> UNIT_COVERAGE=0``, as the mutant rows run it) is placed
+under ``build/unit-nocov`` and is not read either.
 
 A point is hit when any run hits it in any instance and at any build size.
 Verilator counts a branch for each arm of an ``if`` and of a conditional
@@ -1246,60 +1439,22 @@ nine code ports must be 0 or 1.
 
 The ``smoke`` test then runs on the netlist in the top-level testbench, built
 by Verilator at the same size. Verilator reads no UDP tables, so this build
-takes the combinational cell models without them and a plain model of the
-one flop cell that the netlist uses (``dv/netlist/gly_net_flops.v``). It is
+takes the combinational cell models without them and a plain model of the one
+flop cell that the netlist uses (``dv/netlist/gly_net_flops.v``). It is
 two-state, so X is checked by the Icarus run only, and like the RTL runs it
 starts every flop and memory word from a random value. The window, ledger,
-handshake, progress and cover checkers observe interfaces inside the top
-level and are left out, and ``gly_chk_carry`` and ``gly_chk_step`` are bound
-to the ports in the testbench. The other tests read checker counters or
-internal state and are not built for the netlist.
+handshake, progress and cover checkers observe interfaces inside the top level
+and are left out, as is ``gly_chk_order``. ``gly_chk_carry`` and
+``gly_chk_step`` are bound to the ports in the testbench, and the test counts
+their failures. The other tests read checker counters or internal state and
+are not built for the netlist.
 
 Design review cases
 -------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - Case
-     - Tests
-   * - R1
-     - ``latency``
-   * - R2
-     - ``early_close``
-   * - R3
-     - ``grant_timeout``, ``abort_pending``, ``stuck_cleanup``,
-       ``timeout_vref``, ``abort_write``, ``abort_table`` to
-       ``abort_write_eye``, ``abort_early``, ``abort_middle``,
-       ``abort_exit``, ``abort_settle``, ``abort_settle_traffic``,
-       ``abort_track``, ``stop_precharge``, ``settle_stop_reads``,
-       ``abort_exit_range``
-   * - R4
-     - ``reset_mid_sweep``
-   * - R8
-     - ``vref_ascending``
-   * - R9
-     - ``track_target``, ``track_settle``, ``track_stop``, ``settle_offset``,
-       ``settle_no_drift``, ``track_restart_drain``
-   * - R10
-     - ``track_target`` (count age at every window), ``track_osc_bound``
-   * - T1
-     - ``track_ramp_late``, ``track_ramp_late_mirror``,
-       ``track_ramp_handoff``, ``track_ramp_handoff_mirror``
-   * - T2
-     - ``track_ramp_handoff``, ``track_ramp_handoff_mirror``,
-       ``settle_offset``, ``settle_no_drift``, ``track_settle``
-   * - T3
-     - ``track_restart_slow``, ``track_traffic_gap``
-   * - T4
-     - ``track_late_grant``
-   * - T5
-     - ``track_traffic_mix``
-
-The leveling, gate and clamp cases (R5, R6 and R7) are exercised by the tests
-of the third group. The tracking invariants are checked by ``gly_chk_carry`` and
-``gly_chk_step`` in every test.
+Every case of the design review names the tests or make targets that
+exercise it. The tracking invariants of those cases are also checked by
+``gly_chk_carry`` and ``gly_chk_step`` in every test.
 
 Mutants
 -------
@@ -1339,8 +1494,8 @@ Every other row compiles with the cores divided by the jobs.
        configuration. ``top:<a>+<b>`` runs
        ``make run-<a>`` and then ``make run-<b>`` on a testbench built
        without coverage. ``train:<a>`` does the same on a build with
-       ``GLY_TRAINING_ONLY`` defined, which holds the smoke, leveling, gate
-       and target tests only.
+       ``GLY_TRAINING_ONLY`` defined, which holds the smoke test and the
+       leveling, target and gate probe classes only.
    * - ``context``
      - The nearest code line above, which tells repeated lines apart.
 

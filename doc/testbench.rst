@@ -60,10 +60,25 @@ command, burst, capture or feedback, no acknowledge, ready low) in an initial
 block. Without that the links between the models would carry random
 commands and bursts into the first clock, before any model has stepped.
 
+The make targets compile the generated C++ through ``scripts/compile.sh``.
+A generated file whose functions are all coroutines holds test processes and
+is compiled at ``-O0``. In the top-level testbench and its corners this also
+holds inside an output group that Verilator has filled with other code as
+well. The other code is compiled at the level of its build.
+
+=====================================================  =======
+Build                                                  Level
+=====================================================  =======
+Top-level testbench                                    ``-O2``
+Corners of the test target                             ``-O1``
+Unit testbenches of cmp and trk                        ``-O2``
+Unit testbenches of cmd, eye, lvl, regs, seq and upd   ``-O0``
+=====================================================  =======
+
 A run ends with exactly one line, ``TEST <name> PASSED`` or
 ``TEST <name> FAILED (<n> errors)``. Every error is printed as
-``ERROR: <message> (clock <n>)`` by ``tb_error``. When the watchdog expires, an error that
-names the watchdog is printed before the ``FAILED`` line.
+``ERROR: <message> (clock <n>)`` by ``tb_error``. When the watchdog expires,
+an error that names the watchdog is printed before the ``FAILED`` line.
 
 Harness
 -------
@@ -75,12 +90,15 @@ Every other name goes to ``run_test(name)`` in ``dv/tests/gly_tests.svh``,
 which is included inside ``gly_tb`` after the firmware helpers, so tests see
 every signal, task and global of the harness. ``run_test`` starts the
 monitors and hands the name to one process per class of tests (main path,
-robustness, APB, Vref, leveling and gate, targets, tracking in two parts).
+robustness, APB, Vref, leveling and gate, targets, gate probes, the short
+preamble, table precharge and stop tests, and eight classes of tracking,
+settle, abort and restart tests).
 Verilator emits each process as one C++ function, and keeping the classes
 apart lets the compiler work on them in parallel. An unknown name is
 reported as an error when every class has declined it. With
-``GLY_TRAINING_ONLY`` defined only the leveling and target classes are
-built, which is how the corner builds of the test target are kept small.
+``GLY_TRAINING_ONLY`` defined only the leveling, target and gate probe
+classes are built, which is how the corner builds of the test target are
+kept small.
 
 ==========================  =====================================
 Global                      Meaning
@@ -296,15 +314,17 @@ Function                                  Value
 ``gate_code(rank, group, fraction)``      receive-enable code ``fraction``
                                           steps before the preamble's first
                                           rising edge
-``gate_pattern(length)``                  ``GATE_PATTERN`` for the preamble
-                                          and the first toggles
+``gate_pattern(length)``                  ``GATE_PATTERN`` for the preamble,
+                                          its 16 toggles and the low DQS
+                                          after them
 ``osc_count(rank, group, at_cycle)``      oscillator count
 ========================================  =================================
 
 Drift is ``base + rate * (cycle - drift_start)`` after ``drift_start`` and
-``base`` before, and it holds its value from ``drift_stop`` on. The oscillator count moves by
-``osc_per_step`` for every step of write drift and of ``wr_shift``.
-The latencies of the ranks of one channel differ by at most 6 beats.
+``base`` before, and it holds its value from ``drift_stop`` on. The oscillator
+count moves by ``osc_per_step`` for every step of write drift and of
+``wr_shift``. The latencies of the ranks of one channel differ by at most 6
+beats.
 
 Slice model
 -----------
@@ -530,9 +550,10 @@ high. A request that falls before the ack is a withdrawal and the grant is
 abandoned.
 
 With ``traffic_en`` set, the controller issues its own ACT, RD, WR and PRE to
-``own_bank`` of every rank in turn, outside drains and refreshes. On a rank whose
-DRAM is in a pattern or leveling mode it only closes its own row, because its
-reads would advance the pattern generators and its writes would be strobes.
+``own_bank`` of every rank in turn, outside drains and refreshes. On a rank
+whose DRAM is in a pattern or leveling mode it only closes its own row,
+because its reads would advance the pattern generators and its writes would be
+strobes.
 
 The model keeps counters in ``ctrl``.
 
@@ -644,8 +665,9 @@ run on that copy. The message is the first one that
        test fails with 264 checker failures, one for each of its 264
        windows, and its own checks pass.
 
-Each fault was applied by hand to a copy of the tracked files, and the copy
-was built and run with the plusargs of the test target. A rerun needs a
-build of its own, so it has no make target. The ``smoke`` test does not count
-bound checker failures, so on the copy with the window type fault it passed
-although the order checker printed that message up to its limit of 40.
+Each copy was built and run with the plusargs of the test target. A rerun
+needs a build of its own, so it has no make target. When the window type
+fault was run, the ``smoke`` test did not yet count bound checker failures,
+so it passed on that copy although the order checker printed that message up
+to its limit of 40. It counts them now, and on the netlist it counts those
+of the two checkers bound there.

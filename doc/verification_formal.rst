@@ -67,10 +67,11 @@ Window invariant
 Every code output of ``gly_upd`` (read, write launch, receive enable, write
 DQS and Vref) changes at a rising edge only if ``phyupd_req`` and
 ``phyupd_ack`` were both 1 in the cycle before that edge. The acknowledge,
-both window requests, the withdrawal, the pause, ``WINDOW.WIN_LEN``, ``CTRL.APPLY`` and
-all five shadow-write ports with their limit inputs are free, and no interface rule is assumed. The proof does
-not cover the window length limit or the request and acknowledge protocol,
-which the bound checkers check.
+both window requests, the withdrawal, the pause, ``WINDOW.WIN_LEN``,
+``CTRL.APPLY`` and all five shadow-write ports with their limit inputs are
+free, and no interface rule is assumed. The proof does not cover the window
+length limit or the request and acknowledge protocol, which the bound checkers
+check.
 
 Atomic carry
 ~~~~~~~~~~~~

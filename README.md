@@ -32,15 +32,16 @@ only inside an update window that the controller grants.
 - APB4 register block with the step program, the 32-entry command table,
   per-lane pattern settings, per-lane results and the narrowest-eye map behind
   RAM wrappers, code readback and firmware code writes.
-- Step program for every enabled rank: table, latency (eight read-code phases),
-  write leveling (coarse, then fine with a stable-run edge filter), receive
-  enable (full-pattern preamble search at two phases half a UI apart over
-  reads spaced so that each carries its preamble, a phase taken only where
-  every read agrees up to the end of the match, the clean phase with the
-  earlier edge kept, then a fine edge search), read eye over a nominal
-  Vref point and a walk over the other points, in which lanes closed at the
-  nominal point are found by a quarter-UI scan, with a per-group Vref choice,
-  and write eye.
+- Step program for every enabled rank, with table, latency (eight read-code
+  phases), write leveling, receive enable, read eye and write eye steps.
+  Write leveling runs coarse, then fine with a stable-run edge filter.
+  Receive enable searches for the full preamble pattern at two phases half
+  a UI apart, over reads spaced so that each carries its preamble. A phase
+  is taken only where every read agrees up to the end of the match, the
+  clean phase with the earlier edge is kept, and a fine edge search
+  follows. The read eye sweeps a nominal Vref point and then walks the
+  other points, where lanes closed at the nominal point are found by a
+  quarter-UI scan, and chooses a Vref point per group.
 - Step timeouts, abort, and a cleanup with its own bound that reports a
   stuck command port. Cleanup withdraws a window request that has not been
   acknowledged, firmware requests included, closes a row with the spacing of
@@ -76,8 +77,8 @@ only inside an update window that the controller grants.
   The tracking target is met on the test's own channel and missed on most
   channels and ramp phases by up to 1.5 steps (see the results).
 
-The known-issues list (doc/known_issues.rst) names every feature not built yet,
-every failing test and every missed target.
+The known issues list names every feature not built yet, every failing test
+and every missed target.
 
 ## Use
 
@@ -88,30 +89,34 @@ every failing test and every missed target.
 | `make formal` | SymbiYosys proofs of the five invariants on the proof build |
 | `make test` | unit testbenches, the top-level test list and a full-training test in each of six corner builds, every top-level run from random initial state |
 | `make coverage` | line and branch coverage of the design and the test plan's cover points, from the data that `make test` writes, against 90% |
-| `make mutants` | 30 one-line RTL faults, each applied to a copy of the tree and run against its catching test, and the equivalence proofs of the rows that survive |
+| `make mutants` | 30 one-line RTL faults, each applied to a copy of the tree and run against its catching test, or against its equivalence proof where one is named |
 | `make synth` | ASAP7 synthesis of the default build, with floorplan-stage timing and the worst path |
 | `make netlist` | synthesis of the layout build, reset from X in Icarus and the smoke test on the netlist |
 | `make sweep-centring`, `make sweep-centring-field`, `make sweep-tracking`, `make sweep-scenarios` | centring and tracking runs over further channels and ramp phases, with a table of the figures (outside CI) |
 | `make pnr` | OpenROAD flow of each of the eight units alone at the layout size (one rank of four groups of four bits), from one configuration and one SDC, then one report line per unit (`syn/check_pnr.sh`) |
 
-The test command is `bash .ci/run`. It installs what it needs, runs the make
-targets listed in `CI_TARGETS` of the Makefile (lint, elab, formal, test,
-coverage and mutants) and ends with its wall and CPU time and a count of
-passed and failed checks. The sweeps, `make synth`, `make netlist` and
+The test command is `bash .ci/run`. It installs make, g++, Python, ccache
+and Icarus where they are missing, and stops when Verilator, slang, Yosys,
+SymbiYosys, eqy or a solver is missing. It then runs the make targets listed
+in `CI_TARGETS` of the Makefile (lint, elab, formal, test, coverage and
+mutants) and ends with its wall and CPU time and a count of passed and
+failed checks. The sweeps, `make synth`, `make netlist` and
 `make pnr` run outside it.
 
 On four cores or more the targets run on two chains, one with test,
 coverage and mutants and one with lint, elab and formal, with about one
-process per core, and the longest top-level tests start first. Every Verilator build compiles
-through `scripts/compile.sh` and ccache (cache in `build/ccache`). Generated
-files that hold only test processes compile at `-O0`, the rest of the
-top-level testbench at `-O2`, and the unit testbenches whose runs take
-seconds at `-O0` throughout.
+process per core, and the longest top-level tests start first. Every
+Verilator build compiles through `scripts/compile.sh` and ccache (cache in
+`build/ccache`). Generated code that holds only test processes compiles at
+`-O0`, in the top-level testbench and its corners also where Verilator has
+put it into one output group with other code. The rest of the top-level
+testbench compiles at `-O2`, the rest of a corner at `-O1`, and the unit
+testbenches whose runs take seconds at `-O0` throughout.
 
 ## Measured results
 
 Figures from one `bash .ci/run` on a clean clone of the design before its
-last documentation changes (133 checks passed, 0 failed), except where the row says otherwise.
+last documentation changes (147 checks passed, 0 failed), except where the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -121,22 +126,27 @@ last documentation changes (133 checks passed, 0 failed), except where the row s
 | Full training at the corners of the tested range, 2 channels each | read within 2, write within 3 fine steps | worst 2 steps read and 2 write, no miss | `make test` (corner_*) |
 | Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | 466,993 clocks | `make test` (budget) |
 | Gate training with a one-clock preamble and a toggling pattern, DQS edges at the phase-0 samples, 8 channels, 2 reads and 1 read | gate the programmed fraction before the preamble, or the group failed | 320 groups each, none off the preamble, none failed | `make test` (gate_short_preamble, gate_short_preamble_one_read) |
+| Gate training over every preamble length, patterns that match again 1, 2 or 4 UI later, `READS`, `FRACTION` and `GAP` over their ranges, DQS offsets at the UI edges, both ranks, 36 channels | gate the programmed fraction before the preamble, or the group failed | 1,440 groups, none off the preamble, none failed | `make test` (gate_probe_preambles, gate_probe_alias) |
+| The same with `LATENCY` one beat above or below the round trip, and a glitch before the preamble, 20 channels | gate the programmed fraction before the preamble, or the group failed | 131 of 800 groups off the preamble and 98 failed (missed, listed) | `make test` (gate_probe_latency) |
 | Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000, the test's channel | within 3 fine steps | 2.55 read and 1.55 write with three steps of jitter, 2.54 and 2.54 with one step, no lane over | `make test` (track_target, track_target_low_jitter) |
 | Tracking error over 24 further channels, rising and falling ramps from a drawn phase against the grant grid | within 3 fine steps | read 2.38 to 4.47, over in 31 of 48 runs; write within (worst 2.80) (missed, listed) | `make sweep-tracking` (design before the restart change) |
 | Tracking under ramps at four phases against the grant grid, a traffic gap, a late grant and uneven traffic | within 3 fine steps | ramps 2.45 to 4.00 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); over 6 further channels each: gap 2.50 to 3.51, late grant 2.75 to 3.76, uneven traffic 3.50 to 4.50, late ramps 2.46 to 4.01 (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix), `make sweep-scenarios` |
 | Restarts of tracking: under a running ramp (slow grants, and on a channel of one step), and after the drift came to rest over a stop of 45,000 and 65,000 clocks | within 3 fine steps after the restart, no code out of its eye | under the ramp 2.50 read and 2.50 write after the restart with slow grants (3.50 before its stop, missed), 2.95 and 1.65 on one step; after a rest 2.00 read and 0.00 write, settle reports settled, no code out of its eye | `make test` (track_restart_slow, track_stop, abort_track, track_restart_hold) |
+| Restarts after 12 stops of 300 to 100,000 clocks, with the drift at rest, running on or reversed, prompt grants and grants every 8,000 clocks | within 3 fine steps after the restart, no code out of its eye | worst 2.78 read and 1.68 write, every settle reported settled, no code out of its eye | `make test` (track_restart_probe_short, track_restart_probe_long, track_restart_probe_reverse, track_restart_probe_grid) |
 | Abort in each of the six steps, early, in the middle and in the exit range, on both ranks, then a full rerun | outcome as specified, rerun on target | passed | `make test` (abort_table to abort_write_eye, abort_early, abort_middle, abort_exit) |
 | Abort at every clock of a table step with an exit range, abort and timeout of settle among back-to-back reads, a table PRE with COL bits | exit range not sent again once run, no command after the stop, PRE not widened | passed | `make test` (abort_exit_range, settle_stop_reads, table_precharge) |
+| Table commands with random values in every field that their type ignores, 24 rounds on both ranks | each command as its type specifies | 752 commands, passed | `make test` (table_fields) |
+| Abort and step timeout at every clock of short programs and at chosen clocks of long ones, in each of the six steps and in settle, 2,742 stopped runs | outcome, cleanup and codes as specified | passed | `make test` (stop_probe_table to stop_probe_settle) |
+| Exit ranges of seven shapes with the stop at every clock | range sent again exactly when it has not run to its end | missed when the range ends with a `WAIT` entry and the stop lands before that wait has run out (listed) | `make test` (exit_range_probe) |
 | Abort in settle, while its reads run and while its window applies | outcome as specified | passed | `make test` (abort_settle, abort_settle_traffic) |
 | Invariants on the proof build | proved | 5 of 5 unbounded | `make formal` |
 | Line and branch coverage of the design | at least 90% | 98.0% of lines, 99.4% of branches | `make coverage` |
 | Cover points of the test plan | all reached | 11 of 11 (tests listed as failing are not asked for the every-test point) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, 0 waived | `make mutants` |
-| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 20 minutes 6 seconds, 115 CPU-minutes, with two layout jobs beside it; 32 minutes 55 seconds, 171 CPU-minutes beside a layout in detailed routing (over, listed) | `bash .ci/run` |
+| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 20 minutes 31 seconds, 113 CPU-minutes, from an empty compiler cache, with two layout jobs of two cores each beside it at low priority | `bash .ci/run` |
 | Cells, default build | | 495,110 cells, 11 fakeram7_256x32 macros, 68,159 um2 | `make synth` (synthesis report) |
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +454 ps worst setup slack, 2.32 ns minimum period; phyupd_ack path +1,266 ps, ledger head +1,547 ps | `make synth` (floorplan report) |
-| Routed layout of gly_seq, gly_lvl, gly_cmd and gly_eye alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all four met: 0 violations, 0 unrouted nets, setup +251, +838, +232 and +438 ps, hold +30, +40, +41 and +66 ps at the slow corner, setup +502, +1,332, +494 and +596 ps, hold +17, +23, +22 and +18 ps at the fast corner | `make pnr` (`UNITS="gly_seq gly_lvl gly_cmd gly_eye"`) |
-| Routed layout of every unit | every net routed, no router DRC violation, no negative slack at either corner | 4 of 8 units finished with the present constraints (missed, listed) | `make pnr` |
+| Routed layout of every unit alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all eight met: 0 violations, 0 unrouted nets; slow corner setup +251 (gly_seq), +838 (gly_lvl), +232 (gly_cmd), +438 (gly_eye), +90 (gly_regs), +96 (gly_trk), +109 (gly_upd) and +62 ps (gly_cmp), hold +30, +40, +41, +66, +45, +31, +33 and +33 ps; fast corner setup +502, +1,332, +494, +596, +428, +962, +451 and +424 ps, hold +17, +23, +22, +18, +5, +20, +21 and +16 ps | `make pnr` |
 | Cells, layout-size top | | 142,168 cells, 8 fakeram7_256x32 macros, 21,208 um2 | `make netlist` (synthesis step) |
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
 | Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
@@ -160,6 +170,7 @@ that crosses units is therefore timed per unit only.
 - doc/design.rst: units, internal interfaces, main path and pipelining.
 - doc/testbench.rst, doc/test_plan.rst and doc/verification_formal.rst: the
   testbench and its models, the tests, and the proofs.
-- doc/design_review.rst: faults found in the plan and what covers them.
+- doc/design_review.rst: cases that made the plan or the design fail, their
+  fixes and the tests that exercise them.
 - doc/known_issues.rst: failing tests, missed targets, features not built.
 - sw/gly_regs.h: the register header.
