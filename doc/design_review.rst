@@ -294,8 +294,13 @@ target is named.
        bit up to the end of the match. Both beat phases always run, and a
        group keeps the clean phase with the lower expected edge, because noise
        near an edge can only move the match later.
+       The window opens a beat ahead of the preamble, so that ``LATENCY``
+       one beat above the round trip still holds a preamble that starts
+       high. A glitch that reads with the preamble as a toggling pattern is
+       rejected by a pattern that runs one beat past the burst.
      - ``gate_short_preamble``, ``gate_short_preamble_one_read``,
        ``gate_probe_preambles``, ``gate_probe_alias``,
+       ``gate_probe_latency`` (listed), ``gate_probe_burst_end``,
        ``make unit-lvl`` (the ``gate_toggle`` cases)
    * - F2
      - A stop of tracking after which the drift has come to rest: the
@@ -332,11 +337,11 @@ target is named.
        again (a range that leaves a training mode, opens a row or captures an
        MRR).
      - medium
-     - A range counts as run to its end from the clock after its last
-       command's acceptance, through a completion pulse of the job port that a
-       stop never gives.
-     - ``abort_exit_range``, ``make unit-seq`` (``abort_exit_delay0`` to
-       ``abort_exit_delay10``)
+     - A range counts as run to its end from the clock after its last entry
+       is taken (its last command accepted, or a last ``WAIT`` started),
+       through a completion pulse of the job port that a stop never gives.
+     - ``abort_exit_range``, ``exit_range_probe``, ``make unit-seq``
+       (``abort_exit_delay0`` to ``abort_exit_delay10``)
    * - F6
      - The minimum port delays of the unit layouts (50 ps in and out) loosened
        hold at every output by about 60 ps against a neighbour's flop that

@@ -591,8 +591,14 @@ The entry range must set the DRAM to return the read pattern. Each position
 issues ``GATE_CFG.READS`` gate reads, which are pattern reads as in the latency
 step. For a gate read accepted at clock ``t`` the block keeps, per group, a
 window of 32 DQS samples, where bit ``b`` is ``rd_dqs`` at core beat
-``16t + B + b`` and ``B = LATENCY[rank] - GATE_CFG.PRE_BEATS`` (0 when the
-latency is not larger).
+``16t + B + b`` and ``B = LATENCY[rank] - GATE_CFG.PRE_BEATS - 1`` (0 when
+the latency is not larger). The window starts one beat before the preamble's
+first beat, because the latency step may report ``LATENCY`` one beat above
+the round trip (when every lane's read eye lies in the upper half of the code
+range), and a window that started at the preamble would then miss a preamble
+that starts high. With ``LATENCY`` from one beat below to one beat above the
+round trip the preamble's first beat lies at window bit 0 to 3, so a pattern
+of up to 29 beats finds it at every DQS offset.
 
 A DRAM drives no preamble between seamless reads, so the block spaces the
 gate reads of a position. After a gate read is accepted at clock ``t``, the
@@ -626,8 +632,12 @@ then ``p = 2^(FINE_W-1)``. A group is clean at a phase when it has an offset
 read's window in bits 0 to ``o + PAT_LEN - 1``, so that every read has its
 lowest match at ``o``. A glitch before the preamble produces a match only
 when the glitch and the preamble together read as the pattern, as a glitch
-two beats before the one-clock preamble does with a toggling pattern. A
-glitch that is not the same in every read spoils the phase. At a clean phase the rising edge is expected
+two beats before the one-clock preamble does with a toggling pattern that
+ends inside the burst. Such a glitch and the preamble differ only at the
+burst's end, so a pattern that runs one beat past the burst
+(``PAT_LEN = PRE_BEATS + 17``, the last bit being the postamble's first
+beat) rejects it, and a shorter toggling pattern may take it for the
+preamble. A glitch that is not the same in every read spoils the phase. At a clean phase the rising edge is expected
 within about half a UI of
 
 ``x0 = (B + o + e0) * 2^FINE_W + p - 2^(FINE_W-1)``.
@@ -1104,9 +1114,13 @@ that the step opened with a PRE of its bank, runs the step's exit range, and
 writes the swept codes back to their values at the step's start as a pending
 update, applied at the next window. An exit range that was stopped part way is
 run again from its first entry, and one that has run to its end is not run
-again. A range has run to its end once its last command has been accepted (or,
-when its last entry is a ``WAIT``, once that wait has run out). The program
-then stops and ``STATUS.BUSY`` falls.
+again. A range has run to its end once its last entry has been taken, that is
+once its last command has been accepted or, when its last entry is a
+``WAIT``, once that ``WAIT`` has started. A ``WAIT`` entry starts in the clock
+in which a command in its place could first have been presented, and a
+``WAIT`` that has started runs out before cleanup presents anything, so
+running the range again would only repeat commands that the DRAM has taken.
+The program then stops and ``STATUS.BUSY`` falls.
 
 The write-back applies only while the step's body runs. The body of a leveling,
 gate, read-eye or write-eye step ends in the clock in which the step reports

@@ -83,44 +83,21 @@ runs whose register writes differed by two.
   grants every 8,000 clocks, hands over after 146,017 clocks, and the worst
   errors after it are 2.50 steps read and 2.50 write, with no lane over.
 
-* ``gate_probe_latency`` fails on ``preamble edge less FRACTION``. In every
-  group the block's code or failure is the one that the specification's rule
-  gives for the DQS windows seen at the ports, so the misses are those of
-  the rule. With ``LATENCY`` one beat above the round trip, which the
-  latency step's alignment rule reports when every lane's read eye lies in
-  the upper half of the code range, each gate read's window starts one beat
-  late. The fine search reads 0 at every code before the window, so the
-  rising edge of a preamble that starts high (one-beat, one-clock and
-  DDR4-style) is never seen. The gate then lands on the window's first beat,
-  1 UI less the DQS offset late (4 steps at an offset of 0.94 UI, half a UI
-  at 0.5 UI, a whole UI near 0), or, where the one-clock preamble is already
-  low at that beat, on the burst's first toggle 2 UI late. Below a DQS
-  offset of half a UI the half-UI phase does not see the pattern's first
-  beat either, so with one read a wrong sample among the toggles matched the
-  two-clock pattern 8 UI late. At one beat high 87 of 320 groups were off
-  the edge and 88 failed, and at one beat low none missed or failed. With a
-  glitch of 1 UI two beats before the one-clock preamble and ``LATENCY`` one
-  beat low, glitch and preamble read 1, 0, 1, 0 and match the pattern 2 UI
-  early, so 44 of 80 groups took the glitch (1.5 to 2 UI early). The same
-  glitch before the two-clock preamble was never taken. On the fine5 and
-  fine7 training-only builds (four groups) the test failed in the same way,
-  with 25 and 27 of 160 groups off the edge.
-
-* ``exit_range_probe`` fails on
-  ``first presented after it: none, cleanup allows MRW 60=5a`` and
-  ``first presented after it: none, cleanup allows ACT b5 r1b8 RD b5 c40 PRE b5 c0``.
-  When an exit range ends with a ``WAIT`` entry, a stop that lands after
-  the range's last command has been accepted and before that ``WAIT`` has
-  run out leaves the range as it is, although by the specification the
-  range has not run to its end and must be sent again from its first entry.
-  With the exit range MRW MR60 (``WAIT`` 1) and ``WAIT`` 5, the MRW was
-  accepted in clock 51,909, the ``ABORT`` write completed in clock 51,910,
-  the step ended ``ABORTED`` in clock 51,911 and cleanup sent nothing, where
-  the range runs out in clock 51,916 at the earliest. All 5 stops by
-  ``ABORT`` and all 5 by the step bound between the clock after the MRW's
-  own ``WAIT`` and the run-out fail this way, and 2 stops under
-  backpressure. The range ``ACT``, ``RD``, ``PRE`` and ``WAIT`` 4 fails in
-  the same way at the 4 clocks after its ``PRE`` (4 stops each way).
+* ``gate_probe_latency`` fails on ``preamble edge less FRACTION``, in its
+  two runs with a glitch of 1 UI two beats before the one-clock preamble,
+  ``PAT_LEN`` 10 and ``LATENCY`` one beat low. The window that opens a beat
+  ahead of the preamble holds the glitch, and glitch and preamble read 1, 0,
+  1, 0 like a preamble two beats earlier. A toggling pattern that ends
+  inside the burst cannot tell them apart, and the specification says that
+  such a pattern may take the glitch. All 80 groups of those runs took it
+  (126 to 130 steps early), each as the rule gives for its windows. A
+  pattern that runs one beat past the burst (``PAT_LEN = PRE_BEATS + 17``)
+  rejects the glitch (``gate_probe_burst_end``), so firmware must program
+  one wherever a glitch can precede a preamble that starts high. The runs
+  with ``LATENCY`` one beat above or below the round trip and the glitch
+  runs with the two-clock preamble have every group on the edge. On the
+  fine5 and fine7 training-only builds the test failed in the same way (16
+  of 160 groups, all in the glitch runs).
 
 Features not built
 ------------------
@@ -236,10 +213,16 @@ Weaknesses
   so their coverage is not measured.
 * The corner builds of the test target use four groups and train two
   channels each.
-* The gate probes (``gate_probe_preambles``, ``gate_probe_alias`` and
-  ``gate_probe_latency``) run in the test target on the default build only.
-  On the fine5 and fine7 training-only builds they were run by hand, where
-  the first two passed and the third failed as listed above.
+* The gate probes (``gate_probe_preambles``, ``gate_probe_alias``,
+  ``gate_probe_latency`` and ``gate_probe_burst_end``) run in the test
+  target on the default build only. On the fine5 and fine7 training-only
+  builds the first three were run by hand, where the first two passed and
+  the third failed as listed above.
+* The gate window holds 32 beats and opens a beat ahead of the preamble, so
+  a pattern of 30 or more beats does not fit at every DQS offset and
+  ``LATENCY``, and the group fails. In the gate probes 45 of 1,440 groups
+  failed this way, all with ``PAT_LEN`` 31. A pattern that reaches one beat
+  past the burst is at most 25 beats long.
 * The ``phyupd_ack`` input and the ledger head feed several thousand flop
   enables. In the units laid out alone, ``phyupd_ack`` has 1,143 ps of setup
   slack at the slow corner and 1,472 ps at the fast one in the routed layout

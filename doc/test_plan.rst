@@ -529,6 +529,19 @@ range for a feedback noise of 3 steps.
        which puts the glitch inside the DQS window. ``READS`` 1 to 3, DQS
        offsets as in ``gate_probe_alias``.
      - As ``gate_probe_preambles``.
+   * - ``gate_probe_burst_end``
+     - Sixteen channels with a glitch of 1 UI two beats before the preamble
+       in every group, ten with the one-clock preamble and six with the
+       two-clock one. ``PAT_LEN`` is ``PRE_BEATS + 17``, so the pattern ends
+       on the first low beat after the burst. ``LATENCY`` lies one beat
+       below, at or one beat above the round trip and ``READS`` is 1 to 3.
+       DQS offsets, jitter, ``FRACTION`` and ``GAP`` are as in
+       ``gate_probe_preambles``.
+     - As ``gate_probe_preambles``. No code may lie nearer the glitch's
+       rising edge less ``FRACTION`` than the preamble's, and at most 2 % of
+       the groups may fail. Every run with the one-clock preamble and
+       ``LATENCY`` not above the round trip must have a group whose windows
+       a pattern of ``PRE_BEATS + 8`` beats would match at the glitch.
    * - ``centring_0`` to ``centring_9``
      - 40 seeded channels in the whole envelope (skews to 1.5 UI, group skew
        to 3 UI, eyes of 0.35 to 0.6 UI, jitter of 3 steps), full program on
@@ -887,13 +900,13 @@ Settle, hand-off and abort
        ``START`` write with the port always ready, and 0 to 7 clocks after
        it under backpressure, one run per offset, each run started again
        after the last one's cleanup.
-     - A range whose last MRW was accepted by ``W`` is not sent again. A
-       range stopped after its first MRW is sent again from its first entry,
-       and a range not yet begun is sent once by cleanup. An abort before
-       the step begins sends nothing. An MRW accepted in ``W + 1`` or held
-       across it by backpressure may count either way, because the
-       specification leaves that clock open. Runs that stop before, inside
-       and after the range must all occur.
+     - A range whose last MRW, its last entry, was accepted by ``W`` has run
+       to its end and is not sent again. A range stopped after its first MRW
+       is sent again from its first entry, and a range not yet begun is sent
+       once by cleanup. An abort before the step begins sends nothing. An
+       MRW accepted in ``W + 1`` or held across it by backpressure may count
+       either way, because the specification leaves that clock open. Runs
+       that stop before, inside and after the range must all occur.
    * - ``table_fields``
      - 24 rounds of a table step on both ranks with 19 entries over entry,
        mid and exit ranges, two of which wrap past entry 31. Types are drawn
@@ -969,11 +982,13 @@ Settle, hand-off and abort
        and four ``ABORT`` runs per range run under backpressure.
      - As for the stop probes. The exit range is sent again from its first
        entry when it was stopped part way or had not begun, and never once
-       its last command was accepted before the stop clock. When its last
-       entry is a ``WAIT`` of ``n`` clocks after a command with ``WAIT``
-       ``w`` accepted in clock ``A``, the range is sent again for a stop
-       before ``A + 1 + w + n`` and not for one from ``A + 3 + w + n``,
-       because the entry may add a clock and the stop clock itself is open.
+       its last entry was taken before the stop clock. A command is taken
+       when it is accepted. When the last entry is a ``WAIT`` entry after a
+       command with ``WAIT`` ``w`` accepted in clock ``A``, that entry starts
+       in ``A + 1 + w``, so the range is sent again for a stop before that
+       clock and not for one after it. A stop in ``A + 1 + w`` may go either
+       way, as a command presented in the clock in which a step ends may be
+       the step's or cleanup's.
 
 Restart, abort and meeting requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

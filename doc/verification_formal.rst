@@ -120,9 +120,9 @@ controls and the configuration are free. The wrapper keeps its own timebase,
 counts of accepted and retired reads, and a queue with the due clock and rank
 of every outstanding read. A due clock is the acceptance clock plus the
 read's latency in clocks. The latency is predicted from the job: the rank's
-``LATENCY`` for table, read, write and vote jobs, that value less
-``GATE_CFG.PRE_BEATS`` (not below 0) for gate jobs, and ``LAT_RANGE.LO`` plus
-one for every second read of a latency job.
+``LATENCY`` for table, read, write and vote jobs,
+``LATENCY - GATE_CFG.PRE_BEATS - 1`` (not below 0) for gate jobs, and
+``LAT_RANGE.LO`` plus one for every second read of a latency job.
 
 The following are proved:
 

@@ -36,6 +36,7 @@ module gly_cmd_gen
 
   // traffic shape at job start
   logic [LAT_W-1:0] rank_latency;
+  logic [LAT_W-1:0] gate_lead;
   logic [LAT_W-1:0] gate_latency;
   logic [LAT_W-1:0] lat_span;
   logic [IDX_W-2:0] pairs_last;
@@ -98,8 +99,9 @@ module gly_cmd_gen
     end
   end
 
-  assign gate_latency = (rank_latency > LAT_W'(cfg.gate_pre_beats)) ?
-      rank_latency - LAT_W'(cfg.gate_pre_beats) : '0;
+  // the gate window opens a beat ahead of the preamble, as LATENCY may be a beat high
+  assign gate_lead = LAT_W'(cfg.gate_pre_beats) + LAT_W'(1);
+  assign gate_latency = (rank_latency > gate_lead) ? rank_latency - gate_lead : '0;
 
   // counts
   assign lat_span = cfg.lat_hi - cfg.lat_lo;

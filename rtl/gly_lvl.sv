@@ -93,6 +93,7 @@ module gly_lvl
   logic sweep_read;
   logic [GROUPS-1:0][RE_W-1:0] start_codes;
   logic [LAT_W-1:0] start_latency;
+  logic [LAT_W-1:0] gate_lead;
 
   // gate pattern as seen at the step start
   logic [WINDOW-1:0] start_mask;
@@ -184,6 +185,9 @@ module gly_lvl
     end
   end
 
+  // the gate window opens a beat ahead of the preamble, as LATENCY may be a beat high
+  assign gate_lead = LAT_W'(cfg.gate_pre_beats) + LAT_W'(1);
+
   // pattern length, usable pattern and first rising beat
   always_comb begin
     for (int i = 0; i < WINDOW; i++) start_mask[i] = i < int'(cfg.gate_pat_len);
@@ -197,8 +201,7 @@ module gly_lvl
 
   always_ff @(posedge clk) begin
     if (start_take) begin
-      base <= (start_latency > LAT_W'(cfg.gate_pre_beats)) ?
-          RE_COARSE_W'(start_latency - LAT_W'(cfg.gate_pre_beats)) : '0;
+      base <= (start_latency > gate_lead) ? RE_COARSE_W'(start_latency - gate_lead) : '0;
       pattern <= cfg.gate_pattern;
       pattern_mask <= start_mask;
       pattern_ok <= start_pattern_ok;

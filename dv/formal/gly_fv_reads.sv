@@ -219,8 +219,8 @@ module gly_fv_reads
     unique case (start_kind)
       JOB_LATENCY: start_latency = lat_lo;
       JOB_GATE:
-      start_latency = (rank_latency > LAT_W'(gate_pre_beats)) ?
-          rank_latency - LAT_W'(gate_pre_beats) : '0;
+      start_latency = (rank_latency > LAT_W'(gate_pre_beats) + LAT_W'(1)) ?
+          rank_latency - LAT_W'(gate_pre_beats) - LAT_W'(1) : '0;
       default: start_latency = rank_latency;
     endcase
   end

@@ -249,6 +249,13 @@ package gly_ref_pkg;
     return offset;
   endfunction
 
+  // First beat of a gate read's DQS window after its clock's first beat. The
+  // window opens a beat ahead of the preamble, so a LATENCY one beat high still
+  // holds the preamble's first beat.
+  function automatic int gate_base(int latency, int pre_beats);
+    return (latency > pre_beats + 1) ? latency - pre_beats - 1 : 0;
+  endfunction
+
   function automatic int gate_first_rise(bit [31:0] pattern, int length);
     for (int b = 0; b < length && b < 32; b++) if (pattern[b]) return b;
     return -1;

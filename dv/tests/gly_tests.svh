@@ -646,6 +646,7 @@
   `include "t_ramp.svh"
   `include "t_fixes.svh"
   `include "t_gate_probe.svh"
+  `include "t_gate_burst_end.svh"
   `include "t_restart_probe.svh"
   `include "t_stop_probe.svh"
 
@@ -970,6 +971,7 @@
     ran = 1;
     case (test_name)
       "gate_probe_preambles", "gate_probe_alias", "gate_probe_latency": t_gate_probe(test_name);
+      "gate_probe_burst_end": t_gate_burst_end(test_name);
       default: ran = 0;
     endcase
     test_class_end(ran);

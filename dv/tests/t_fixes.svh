@@ -232,7 +232,7 @@
       if (channel == 0) ver_setup(.n(4));
       for (int r = 0; r < RANKS; r++) begin
         ver_set_latency(r, chan.latency[r]);
-        fix_gate_base[r] = chan.latency[r] - chan.pre_beats;
+        fix_gate_base[r] = gly_ref_pkg::gate_base(chan.latency[r], chan.pre_beats);
       end
       level_params(.stable(FIX_GATE_STABLE), .reads(reads), .fraction(FIX_GATE_FRACTION),
                    .pattern_length(FIX_GATE_LENGTH), .gap(1));

@@ -81,7 +81,7 @@
     for (int r = 0; r < RANKS; r++) begin
       latency = chan.latency[r] + probe.latency_shift;
       ver_set_latency(r, latency);
-      fix_gate_base[r] = latency - probe.pre_beats;
+      fix_gate_base[r] = gly_ref_pkg::gate_base(latency, probe.pre_beats);
     end
 
     // STABLE from the noise width to the most that leaves stable runs inside the window

@@ -213,6 +213,7 @@
   int probe_osc_from;
   probe_entry_t probe_exit_cmds[$];
   int probe_exit_gaps[$];
+  int probe_exit_waits;
   int probe_exit_trail;
   probe_entry_t probe_osc_cmds[$];
   int probe_compare_beats;
@@ -246,7 +247,8 @@
     int taken;
     int last;
     longint unsigned accepted;
-    longint unsigned run_out;
+    longint unsigned wait_lo;
+    longint unsigned wait_hi;
     row_open = 0;
     open_bank = 0;
     tail.delete();
@@ -273,11 +275,18 @@
       last = probe_exit_from + probe_exit_cmds.size() - 1;
       accepted = fix_accepted[last].cycle;
       state = {state, $sformatf(", last exit command accepted in clock %0d", accepted)};
-      if (probe_exit_trail > 0) begin
-        run_out = accepted + 1 + longint'(probe_exit_cmds[$].wait_clocks + probe_exit_trail);
-        state = {state, $sformatf(", its WAIT entries run out in clock %0d", run_out)};
-        if (probe_stop < run_out) rerun = 1;
-        else if (probe_stop <= run_out + 1) rerun = 2;
+      if (probe_exit_waits > 0) begin
+        // The last WAIT entry starts where a command in its place could first
+        // be presented, a clock later for each earlier WAIT entry that adds one.
+        // A stop in that clock may find it taken or not, so both outcomes pass
+        // there and nowhere else.
+        wait_lo = accepted + 1 + longint'(probe_exit_cmds[$].wait_clocks + probe_exit_trail);
+        wait_hi = wait_lo + longint'(probe_exit_waits - 1);
+        state = {state, (wait_lo == wait_hi) ?
+                 $sformatf(", its last WAIT entry starts in clock %0d", wait_lo) :
+                 $sformatf(", its last WAIT entry starts in clock %0d to %0d", wait_lo, wait_hi)};
+        if (probe_stop < wait_lo) rerun = 1;
+        else if (probe_stop <= wait_hi) rerun = 2;
         else rerun = 0;
       end else begin
         rerun = (accepted < probe_stop) ? 0 : 2;
@@ -418,15 +427,19 @@
   function automatic void probe_exit_of(int e);
     probe_entry_t all[$];
     probe_exit_cmds.delete();
+    probe_exit_waits = 0;
     probe_exit_trail = 0;
     void'(ver_cfg.table_commands(ver_cfg.prog[e].exit_start, ver_cfg.prog[e].exit_count, all));
     probe_exit_cmds = all;
     ver_cfg.range_gaps(ver_cfg.prog[e].exit_start, ver_cfg.prog[e].exit_count, probe_exit_gaps);
+
+    // WAIT entries after the last command, the last one's own clocks left out
     for (int i = ver_cfg.prog[e].exit_count - 1; i >= 0; i--) begin
       probe_entry_t entry;
       entry = ver_cfg.table_entries[(ver_cfg.prog[e].exit_start + i) % TBL_ENTRIES];
       if (entry.kind != 7) break;
-      probe_exit_trail += entry.wait_clocks;
+      if (probe_exit_waits > 0) probe_exit_trail += entry.wait_clocks;
+      probe_exit_waits++;
     end
   endfunction
 
@@ -819,7 +832,7 @@
   function automatic int probe_step_beats(step_type_e kind);
     int latency;
     latency = chan.latency[probe_rank];
-    if (kind == STEP_GATE) return (latency > chan.pre_beats) ? latency - chan.pre_beats : 0;
+    if (kind == STEP_GATE) return gly_ref_pkg::gate_base(latency, chan.pre_beats);
     if (kind == STEP_LATENCY) return latency - 1;
     return latency;
   endfunction
@@ -916,6 +929,7 @@
     if (in_settle || stopped == 0) begin
       probe_exit_cmds.delete();
       probe_exit_gaps.delete();
+      probe_exit_waits = 0;
       probe_exit_trail = 0;
     end else probe_exit_of(1);
     probe_find_marks(start_done);

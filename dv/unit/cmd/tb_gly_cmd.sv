@@ -345,7 +345,7 @@ module tb_gly_cmd;
       end
 
       JOB_GATE, JOB_VOTE: begin
-        int gate = latency - int'(cfg.gate_pre_beats);
+        int gate = latency - int'(cfg.gate_pre_beats) - 1;
         if (j.count > 0) begin
           if (row) add(train_act(j.rank));
           for (int i = 0; i < j.count; i++) begin

@@ -329,7 +329,7 @@ module gly_lvl_tb
     reference.fraction = fraction;
     reference.pattern_length = pattern_length;
     reference.pattern = chan.gate_pattern(pattern_length);
-    reference.base = (latency > chan.pre_beats) ? latency - chan.pre_beats : 0;
+    reference.base = (latency > chan.pre_beats + 1) ? latency - chan.pre_beats - 1 : 0;
   endfunction
 
   // one position's traffic, as the sequencer would run it

@@ -36,7 +36,8 @@ only inside an update window that the controller grants.
   phases), write leveling, receive enable, read eye and write eye steps.
   Write leveling runs coarse, then fine with a stable-run edge filter.
   Receive enable searches for the full preamble pattern at two phases half
-  a UI apart, over reads spaced so that each carries its preamble. A phase
+  a UI apart, in a window that opens a beat ahead of the preamble, over
+  reads spaced so that each carries its preamble. A phase
   is taken only where every read agrees up to the end of the match, the
   clean phase with the earlier edge is kept, and a fine edge search
   follows. The read eye sweeps a nominal Vref point and then walks the
@@ -126,8 +127,9 @@ last documentation changes (147 checks passed, 0 failed), except where the row s
 | Full training at the corners of the tested range, 2 channels each | read within 2, write within 3 fine steps | worst 2 steps read and 2 write, no miss | `make test` (corner_*) |
 | Full training, 2 ranks, 16 Vref points | at most 1,000,000 clocks | 466,993 clocks | `make test` (budget) |
 | Gate training with a one-clock preamble and a toggling pattern, DQS edges at the phase-0 samples, 8 channels, 2 reads and 1 read | gate the programmed fraction before the preamble, or the group failed | 320 groups each, none off the preamble, none failed | `make test` (gate_short_preamble, gate_short_preamble_one_read) |
-| Gate training over every preamble length, patterns that match again 1, 2 or 4 UI later, `READS`, `FRACTION` and `GAP` over their ranges, DQS offsets at the UI edges, both ranks, 36 channels | gate the programmed fraction before the preamble, or the group failed | 1,440 groups, none off the preamble, none failed | `make test` (gate_probe_preambles, gate_probe_alias) |
-| The same with `LATENCY` one beat above or below the round trip, and a glitch before the preamble, 20 channels | gate the programmed fraction before the preamble, or the group failed | 131 of 800 groups off the preamble and 98 failed (missed, listed) | `make test` (gate_probe_latency) |
+| Gate training over every preamble length, patterns that match again 1, 2 or 4 UI later, `READS`, `FRACTION` and `GAP` over their ranges, DQS offsets at the UI edges, both ranks, 36 channels | gate the programmed fraction before the preamble, or the group failed | 1,440 groups, none off the preamble, 45 failed (all with a 31-beat pattern, which the window does not hold at every offset) | `make test` (gate_probe_preambles, gate_probe_alias) |
+| The same with `LATENCY` one beat above or below the round trip, and a glitch before the preamble, 20 channels | gate the programmed fraction before the preamble, or the group failed | none off and none failed with `LATENCY` off by a beat; with the glitch before the one-clock preamble and a pattern that ends inside the burst, 80 of 80 groups took the glitch, as the specification allows for such a pattern (missed, listed) | `make test` (gate_probe_latency) |
+| A glitch before the one-clock and two-clock preambles with a pattern one beat past the burst, `LATENCY` a beat low, exact and a beat high, 16 channels | gate the programmed fraction before the preamble, or the group failed | 640 groups, none off the preamble, none failed, none took the glitch | `make test` (gate_probe_burst_end) |
 | Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000, the test's channel | within 3 fine steps | 2.55 read and 1.55 write with three steps of jitter, 2.54 and 2.54 with one step, no lane over | `make test` (track_target, track_target_low_jitter) |
 | Tracking error over 24 further channels, rising and falling ramps from a drawn phase against the grant grid | within 3 fine steps | read 2.38 to 4.47, over in 31 of 48 runs; write within (worst 2.80) (missed, listed) | `make sweep-tracking` (design before the restart change) |
 | Tracking under ramps at four phases against the grant grid, a traffic gap, a late grant and uneven traffic | within 3 fine steps | ramps 2.45 to 4.00 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); over 6 further channels each: gap 2.50 to 3.51, late grant 2.75 to 3.76, uneven traffic 3.50 to 4.50, late ramps 2.46 to 4.01 (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix), `make sweep-scenarios` |
@@ -137,7 +139,7 @@ last documentation changes (147 checks passed, 0 failed), except where the row s
 | Abort at every clock of a table step with an exit range, abort and timeout of settle among back-to-back reads, a table PRE with COL bits | exit range not sent again once run, no command after the stop, PRE not widened | passed | `make test` (abort_exit_range, settle_stop_reads, table_precharge) |
 | Table commands with random values in every field that their type ignores, 24 rounds on both ranks | each command as its type specifies | 752 commands, passed | `make test` (table_fields) |
 | Abort and step timeout at every clock of short programs and at chosen clocks of long ones, in each of the six steps and in settle, 2,742 stopped runs | outcome, cleanup and codes as specified | passed | `make test` (stop_probe_table to stop_probe_settle) |
-| Exit ranges of seven shapes with the stop at every clock | range sent again exactly when it has not run to its end | missed when the range ends with a `WAIT` entry and the stop lands before that wait has run out (listed) | `make test` (exit_range_probe) |
+| Exit ranges of seven shapes with the stop at every clock | range sent again exactly when it has not run to its end | passed, 669 stopped runs, 297 with the range sent again | `make test` (exit_range_probe) |
 | Abort in settle, while its reads run and while its window applies | outcome as specified | passed | `make test` (abort_settle, abort_settle_traffic) |
 | Invariants on the proof build | proved | 5 of 5 unbounded | `make formal` |
 | Line and branch coverage of the design | at least 90% | 98.0% of lines, 99.4% of branches | `make coverage` |
