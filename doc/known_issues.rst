@@ -115,8 +115,8 @@ Features not built
   Unit      Cells   Area (um2)  Slow setup/hold   Fast setup/hold   Run
   ========  ======  ==========  ================  ================  =======
   gly_seq   2,622   476         +251 / +30        +502 / +17        14 min
-  gly_lvl   8,158   1,235       +838 / +40        +1,332 / +23      27 min
-  gly_cmd   14,786  2,131       +232 / +41        +494 / +22        57 min
+  gly_lvl   8,288   1,251       +874 / +40        +1,368 / +22      69 min
+  gly_cmd   14,805  2,131       +238 / +51        +503 / +23        102 min
   gly_eye   19,763  2,659       +438 / +66        +596 / +18        131 min
   gly_regs  24,176  4,418       +90 / +45         +428 / +5         74 min
   gly_trk   49,719  8,880       +96 / +31         +962 / +20        97 min
@@ -129,8 +129,9 @@ Features not built
   step timer's compare and the cleanup entry. The ``phyupd_ack`` input of gly_upd
   has 1,143 ps of setup slack at the slow corner. Detailed routing
   of gly_regs and gly_trk takes 12 to 16 GB, so two of them cannot run side
-  by side on a machine of 23 GB. The ledger head of gly_cmd has 1,006 ps of
-  setup slack at the slow corner.
+  by side on a machine of 23 GB. The ledger head of gly_cmd has 981 ps of
+  setup slack at the slow corner. gly_lvl and gly_cmd ran side by side,
+  beside testbench builds, hence their longer run times.
 * A unit has 3,900 to 5,200 port bits, most of them the configuration and
   code interfaces, and most without a load. Its die is sized for its pins,
   placed two tracks apart, so the cells fill a small part of the core.
@@ -171,7 +172,7 @@ Missed targets
   missed on such channels (worst 2.07 steps), and the model cannot show a
   miss under one step.
 * Clock: the default build meets 2.78 ns at the floorplan stage only, and
-  routed timing exists for gly_seq, gly_lvl, gly_cmd and gly_eye alone. The
+  routed timing exists for the eight units alone. The
   default build's synthesis (495,110 cells) and floorplan-stage timing
   (+454 ps) come from one ``make synth`` run of the present design, which
   took 76 minutes beside two layout jobs, most of it in ABC mapping. The
@@ -226,8 +227,8 @@ Weaknesses
 * The ``phyupd_ack`` input and the ledger head feed several thousand flop
   enables. In the units laid out alone, ``phyupd_ack`` has 1,143 ps of setup
   slack at the slow corner and 1,472 ps at the fast one in the routed layout
-  of gly_upd, and the ledger head 976 and 1,368 ps after placement of gly_cmd
-  with an ideal clock. In the default build they are timed at the floorplan
+  of gly_upd, and the ledger head 981 and 1,379 ps in the routed layout of
+  gly_cmd. In the default build they are timed at the floorplan
   stage only, without the wires of a placement.
 * The result and eye-map memories use the 256 x 32 macro even where a word
   holds 16 bits.
