@@ -1120,7 +1120,9 @@ once its last command has been accepted or, when its last entry is a
 in which a command in its place could first have been presented, and a
 ``WAIT`` that has started runs out before cleanup presents anything, so
 running the range again would only repeat commands that the DRAM has taken.
-The program then stops and ``STATUS.BUSY`` falls.
+A stop in the clock in which that ``WAIT`` starts may find the range run to
+its end or not, as a command presented in the clock in which a step ends may
+be the step's or cleanup's. The program then stops and ``STATUS.BUSY`` falls.
 
 The write-back applies only while the step's body runs. The body of a leveling,
 gate, read-eye or write-eye step ends in the clock in which the step reports

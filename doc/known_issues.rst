@@ -173,9 +173,10 @@ Missed targets
   miss under one step.
 * Clock: the default build meets 2.78 ns at the floorplan stage only, and
   routed timing exists for the eight units alone. The
-  default build's synthesis (495,110 cells) and floorplan-stage timing
-  (+454 ps) come from one ``make synth`` run of the present design, which
-  took 76 minutes beside two layout jobs, most of it in ABC mapping. The
+  default build's synthesis (496,869 cells) and floorplan-stage timing
+  (+452 ps) come from one ``make synth`` run of the present design, which
+  took 95 minutes beside two layout jobs and the CI run, most of it in ABC
+  mapping. The
   earlier layout of the whole top at the layout size met setup and hold
   after clock-tree synthesis, and after global routing missed hold by up to
   2.6 ps at two inputs of an oscillator baseline memory macro at the fast

@@ -146,15 +146,15 @@ last documentation changes (147 checks passed, 0 failed), except where the row s
 | Cover points of the test plan | all reached | 11 of 11 (tests listed as failing are not asked for the every-test point) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, 0 waived | `make mutants` |
 | CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 20 minutes 31 seconds, 113 CPU-minutes, from an empty compiler cache, with two layout jobs of two cores each beside it at low priority | `bash .ci/run` |
-| Cells, default build | | 495,110 cells, 11 fakeram7_256x32 macros, 68,159 um2 | `make synth` (synthesis report) |
-| Clock, slow corner, floorplan stage, default build | 2.78 ns | +454 ps worst setup slack, 2.32 ns minimum period; phyupd_ack path +1,266 ps, ledger head +1,547 ps | `make synth` (floorplan report) |
+| Cells, default build | | 496,869 cells, 11 fakeram7_256x32 macros, 68,301 um2 | `make synth` (synthesis report) |
+| Clock, slow corner, floorplan stage, default build | 2.78 ns | +452 ps worst setup slack, 2.33 ns minimum period; phyupd_ack path +1,220 ps, ledger head +1,529 ps | `make synth` (floorplan report) |
 | Routed layout of every unit alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all eight met: 0 violations, 0 unrouted nets; slow corner setup +251 (gly_seq), +874 (gly_lvl), +238 (gly_cmd), +438 (gly_eye), +90 (gly_regs), +96 (gly_trk), +109 (gly_upd) and +62 ps (gly_cmp), hold +30, +40, +51, +66, +45, +31, +33 and +33 ps; fast corner setup +502, +1,368, +503, +596, +428, +962, +451 and +424 ps, hold +17, +22, +23, +18, +5, +20, +21 and +16 ps | `make pnr` |
-| Cells, layout-size top | | 142,168 cells, 8 fakeram7_256x32 macros, 21,208 um2 | `make netlist` (synthesis step) |
+| Cells, layout-size top | | 143,778 cells, 8 fakeram7_256x32 macros, 21,366 um2 | `make netlist` (synthesis step) |
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
 | Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
 
 The default build's synthesis and floorplan figures come from one
-`make synth` run of the present design (76 minutes beside two layout jobs).
+`make synth` run of the present design (95 minutes beside two layout jobs and the CI run).
 The default build's timing was taken at the floorplan stage,
 with ideal clocks and no wires. The layout runs unit by unit, because the
 whole top at its smallest tested size (about 140,000 cells) needs more memory
