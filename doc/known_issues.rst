@@ -362,13 +362,15 @@ Weaknesses
   ``settle_offset``.
 * A count read through a lane outside its eye passes ``OSC_BOUND`` in most
   cases, and in settle its target is applied in full.
-* ``bash .ci/run`` has not been run on 2 cores. On a clean clone with 8
-  cores and an empty compiler cache, with two layout jobs of two cores each
-  beside it at low priority, it took 20 minutes 31 seconds and 113
-  CPU-minutes (user plus system). The CPU time moves with the load of the
-  machine. A run of an earlier design beside a layout job in detailed
-  routing took 171 CPU-minutes, over the 150 CPU-minute budget, so a run on
-  a loaded 2-core machine may pass the budget.
+* ``bash .ci/run`` misses its CPU budget and its wall-time aim. On a clean
+  clone with 8 cores, an empty compiler cache and nothing else running it
+  took 36 minutes 31 seconds and 216 CPU-minutes (user plus system),
+  against about 30 minutes and at most 150 CPU-minutes. A run of the same
+  design beside a synthesis and a netlist build took 37 minutes 40 seconds
+  and 215 CPU-minutes. An earlier design with nearly the same tests took
+  113 CPU-minutes on another machine of the same kind, so the figure moves
+  with the host as well as the load. It has not been run on 2 cores, where
+  it may take close to the 120-minute limit.
 * A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is
   checked at the top level by ``stop_apply_withheld`` with the test's own
   timing of the grants, and in the update and sequencer unit testbenches.
