@@ -290,10 +290,10 @@ target is named.
        lowest match two UI later, the second read agrees there, and the gate
        lands two to six UI late with status OK.
      - high
-     - A phase is clean only when every read equals the first in every window
-       bit up to the end of the match. Both beat phases always run, and a
-       group keeps the clean phase with the lower expected edge, because noise
-       near an edge can only move the match later.
+     - A phase is clean only when every read equals the first over the first
+       read's match. Both beat phases always run, and a group keeps the clean
+       phase with the lower expected edge, because noise near an edge can
+       only move the match later.
        The window opens a beat ahead of the preamble, so that ``LATENCY``
        one beat above the round trip still holds a preamble that starts
        high. A glitch that reads with the preamble as a toggling pattern is
@@ -351,3 +351,15 @@ target is named.
        clock-to-output at the inputs and minus a 14 ps hold time at the
        outputs.
      - ``make pnr``
+   * - F7
+     - Gate step with the two-clock preamble, a pattern one beat past the
+       burst and three reads, where a glitch of 1 UI comes before the
+       preamble in about half of the bursts, one or two UI ahead of it: the
+       window that opens a beat ahead of the preamble holds the glitch in
+       some reads only, both phases were called unclean, and 10 to 40 of 40
+       groups failed.
+     - high
+     - Reads are compared with the first read over its match only, so bits
+       below the preamble's match do not spoil a phase.
+     - ``gate_glitch_intermittent``, ``corner_one_rank``, ``make unit-lvl``
+       (``gate_glitch``)

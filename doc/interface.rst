@@ -629,16 +629,19 @@ bit. The offset of a group at a position is the lowest ``o`` from 0 to
 The beat search always runs both positions, fine phase ``p = 0`` first and
 then ``p = 2^(FINE_W-1)``. A group is clean at a phase when it has an offset
 ``o`` there and the window of every read of the position equals the first
-read's window in bits 0 to ``o + PAT_LEN - 1``, so that every read has its
-lowest match at ``o``. A glitch before the preamble produces a match only
-when the glitch and the preamble together read as the pattern, as a glitch
-two beats before the one-clock preamble does with a toggling pattern that
-ends inside the burst. Such a glitch and the preamble differ only at the
-burst's end, so a pattern that runs one beat past the burst
+read's window in bits ``o`` to ``o + PAT_LEN - 1``, so that every read
+matches at ``o``. Bits below ``o`` are not compared, so a glitch before the
+preamble that comes in some reads and not in others leaves the phase clean
+when the first read's lowest match is the preamble. A glitch produces a
+match only when the glitch and the preamble together read as the pattern,
+as a glitch two beats before the one-clock preamble does with a toggling
+pattern that ends inside the burst. Such a glitch and the preamble differ
+only at the burst's end, so a pattern that runs one beat past the burst
 (``PAT_LEN = PRE_BEATS + 17``, the last bit being the postamble's first
 beat) rejects it, and a shorter toggling pattern may take it for the
-preamble. A glitch that is not the same in every read spoils the phase. At a clean phase the rising edge is expected
-within about half a UI of
+preamble: then the phase's offset lies at the glitch when the first read
+holds it, and the phase is clean only when every read holds it. At a clean
+phase the rising edge is expected within about half a UI of
 
 ``x0 = (B + o + e0) * 2^FINE_W + p - 2^(FINE_W-1)``.
 

@@ -542,6 +542,20 @@ range for a feedback noise of 3 steps.
        the groups may fail. Every run with the one-clock preamble and
        ``LATENCY`` not above the round trip must have a group whose windows
        a pattern of ``PRE_BEATS + 8`` beats would match at the glitch.
+   * - ``gate_glitch_intermittent``
+     - Four channels with the two-clock preamble, ``PAT_LEN`` 21 (the
+       preamble, the burst's 16 toggles and the postamble's first beat),
+       ``READS`` 3, ``FRACTION`` 16, ``GAP`` 1, ``LVL_CFG.STABLE`` 3 and
+       ``LATENCY`` at the round trip. DQS offsets of 0.05 to 0.95 UI and half
+       a fine step of jitter on each DQS sample. Before each group burst,
+       with a chance of one half, DQS is high for 1 UI that starts 1 or 2 UI
+       ahead of the preamble. A table step, then the gate step on both
+       ranks.
+     - No ``GROUP_FAIL`` and the step ends ``OK``. Every gate code equals
+       the reference model's from the windows seen at the ports and lies
+       within one step of the preamble's rising edge less ``FRACTION``. Some
+       group's reads must differ below the match, otherwise the run fails as
+       one that did not meet the case.
    * - ``centring_0`` to ``centring_9``
      - 40 seeded channels in the whole envelope (skews to 1.5 UI, group skew
        to 3 UI, eyes of 0.35 to 0.6 UI, jitter of 3 steps), full program on
@@ -1110,6 +1124,8 @@ envelope with the full program (table, latency, leveling, gate, read eye over
 centring tests: every read point within 2 steps and every write point within 3
 of the channel's true centre, Vref by the model's choice, write DQS and gate
 codes on the channel's values.
+``corner_one_rank`` then runs the four channels of
+``gate_glitch_intermittent`` on its build.
 
 ======================  =====  ======  ==========  ======
 Test                    Ranks  Groups  Group bits  Fine

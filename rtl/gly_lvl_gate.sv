@@ -33,7 +33,6 @@ module gly_lvl_gate
 
   logic [WINDOW-1:0] first_window;
   logic [WINDOW-1:0] agree;
-  logic agree_below;
   logic loaded;
   logic found;
   logic mismatch;
@@ -64,12 +63,6 @@ module gly_lvl_gate
   assign mismatch = |((first_window ^ pattern) & pattern_mask);
   assign hit = search_usable && loaded && !found && !mismatch;
 
-  // every read must also agree with the first below the offset
-  always_ff @(posedge clk) begin
-    if (beat_read && !loaded) agree_below <= 1'b1;
-    else if (search_step) agree_below <= agree_below && agree[0];
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n || step_clear) begin
       clean  <= '0;
@@ -83,7 +76,7 @@ module gly_lvl_gate
       loaded <= 1'b1;
     end else if (search_step && hit) begin
       found <= 1'b1;
-      clean[half] <= agree_below && ((agree & pattern_mask) == pattern_mask);
+      clean[half] <= (agree & pattern_mask) == pattern_mask;
     end
   end
 

@@ -72,6 +72,10 @@ module gly_slice_model
 
   gly_chan chan;
   gly_rng rng;
+
+  // The intermittent glitch draws from its own generator, so the other draws
+  // of a channel stay the same whether it is on or off.
+  gly_rng glitch_rng;
   bit primed;
 
   // beat ring, one slot per clock
@@ -263,6 +267,7 @@ module gly_slice_model
 
   function automatic void prime();
     rng = new(longint'(chan.seed) * 31 + 7);
+    glitch_rng = new(longint'(chan.seed) * 37 + 11);
     for (int l = 0; l < LANES; l++) begin
       lane_noise[l] = 32'h9E37_79B9 ^ (32'(l + 1) * 32'h0101_0127) ^ chan.seed;
       repeat (4) lane_noise[l] = xorshift(lane_noise[l]);
@@ -322,6 +327,8 @@ module gly_slice_model
     longint first;
     longint last;
     longint position;
+    bit burst_glitch;
+    longint burst_glitch_start;
     pre_length = longint'(chan.pre_beats) * UNIT;
     toggle_end = pre_length + BURST * UNIT;
     glitch_start = -longint'(chan.glitch_offset) * UNIT;
@@ -331,8 +338,23 @@ module gly_slice_model
 
     if (gate >= origin && gate < origin + pre_length) put_valid(group, base, rank);
 
+    // intermittent glitch
+    burst_glitch = 0;
+    burst_glitch_start = 0;
+    if (chan.burst_glitch_percent > 0) begin
+      chan.burst_glitch_draws++;
+      burst_glitch = glitch_rng.chance(chan.burst_glitch_percent);
+      if (burst_glitch) begin
+        chan.burst_glitch_count++;
+        burst_glitch_start = -longint'(glitch_rng.range(chan.burst_glitch_lead_min,
+                                                        chan.burst_glitch_lead_max)) * UNIT;
+      end
+    end
+
     phase = longint'(re_fine[rank][group]);
     first = floor_div(origin + glitch_start - phase, UNIT) - 1;
+    if (burst_glitch && burst_glitch_start < glitch_start)
+      first = floor_div(origin + burst_glitch_start - phase, UNIT) - 1;
     last  = floor_div(origin + toggle_end - phase, UNIT) + 1;
     if (!slot_ok(first) || !slot_ok(last)) return;
     for (longint beat = first; beat <= last; beat++) begin
@@ -343,6 +365,9 @@ module gly_slice_model
         put_dqs(group, beat, chan.pre_pattern[int'(position/UNIT)], DQS_PREAMBLE);
       end else if (chan.glitch[rank][group] && position >= glitch_start &&
                    position < glitch_start + longint'(chan.glitch_width)) begin
+        put_dqs(group, beat, 1'b1, DQS_GLITCH);
+      end else if (burst_glitch && position >= burst_glitch_start &&
+                   position < burst_glitch_start + UNIT) begin
         put_dqs(group, beat, 1'b1, DQS_GLITCH);
       end
     end
@@ -428,6 +453,8 @@ module gly_slice_model
     longint   lead;
     longint   earliest;
     lead = longint'(chan.pre_beats) + longint'(chan.glitch_offset) + MAX_LANE_SHIFT + 1;
+    if (chan.burst_glitch_percent > 0 && chan.burst_glitch_lead_max > chan.glitch_offset)
+      lead = longint'(chan.pre_beats) + longint'(chan.burst_glitch_lead_max) + MAX_LANE_SHIFT + 1;
     earliest = longint'(burst.cycle) * BURST + longint'(chan.latency[int'(burst.rank)]) - lead;
     entry.due = floor_div(earliest, BURST) - 1;
     entry.cmd = burst;

@@ -152,6 +152,15 @@ package gly_tb_pkg;
     int glitch_offset;
     int glitch_width;
 
+    // one-UI glitch before some bursts only, off at 0 percent
+    // Every group burst draws whether it has the glitch and its lead in UI
+    // before the preamble's first beat. The slice model keeps the counters.
+    int burst_glitch_percent;
+    int burst_glitch_lead_min;
+    int burst_glitch_lead_max;
+    longint unsigned burst_glitch_draws;
+    longint unsigned burst_glitch_count;
+
     // jitter of every rd_dqs sample on its own, on top of the burst's jitter
     real dqs_jitter;
 
@@ -196,6 +205,11 @@ package gly_tb_pkg;
       pre_pattern = 16'b0100;
       glitch_offset = 3;
       glitch_width = unit / 2;
+      burst_glitch_percent = 0;
+      burst_glitch_lead_min = 1;
+      burst_glitch_lead_max = 2;
+      burst_glitch_draws = 0;
+      burst_glitch_count = 0;
       seamless_dqs = 1;
       dqs_jitter = 0.0;
       fb_delay = 8;

@@ -237,7 +237,7 @@ package gly_ref_pkg;
   endfunction
 
   // Offset of a clean phase, -1 when the phase is not clean. Every read must
-  // equal the first read up to the end of the first read's match.
+  // equal the first read over the first read's match.
   function automatic int gate_clean_offset(input bit [31:0] windows[], input bit [31:0] pattern,
                                            input int length);
     int offset;
@@ -245,7 +245,7 @@ package gly_ref_pkg;
     offset = gate_offset(windows[0], pattern, length);
     if (offset < 0) return -1;
     foreach (windows[i])
-      for (int b = 0; b < offset + length; b++) if (windows[i][b] != windows[0][b]) return -1;
+      for (int b = offset; b < offset + length; b++) if (windows[i][b] != windows[0][b]) return -1;
     return offset;
   endfunction
 

@@ -647,6 +647,7 @@
   `include "t_fixes.svh"
   `include "t_gate_probe.svh"
   `include "t_gate_burst_end.svh"
+  `include "t_gate_intermittent.svh"
   `include "t_restart_probe.svh"
   `include "t_stop_probe.svh"
 
@@ -760,8 +761,12 @@
         t_centring(test_name.substr(9, 9).atoi());
       "budget": t_budget();
       default: begin
-        if (test_name.substr(0, 6) == "corner_") t_train_corner();
-        else ran = 0;
+        if (test_name.substr(0, 6) == "corner_") begin
+          t_train_corner();
+          if (RANKS == 1) t_gate_intermittent_corner();
+        end else begin
+          ran = 0;
+        end
       end
     endcase
     test_class_end(ran);
@@ -972,6 +977,7 @@
     case (test_name)
       "gate_probe_preambles", "gate_probe_alias", "gate_probe_latency": t_gate_probe(test_name);
       "gate_probe_burst_end": t_gate_burst_end(test_name);
+      "gate_glitch_intermittent": t_gate_intermittent(test_name);
       default: ran = 0;
     endcase
     test_class_end(ran);

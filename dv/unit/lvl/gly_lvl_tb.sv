@@ -798,8 +798,8 @@ module gly_lvl_tb
         plan_rank = RANKS - 1;
       end
 
-      // A glitch that comes and goes spoils the phase that samples it, so the
-      // DQS edges lie away from both phases and the other phase stays clean.
+      // A glitch that comes and goes below the preamble's match leaves a phase
+      // clean; the DQS edges lie away from both phases.
       T_GATE_GLITCH: begin
         int margin;
         begin_test("gate_glitch");

@@ -307,8 +307,8 @@ package gly_lvl_tb_pkg;
       return -1;
     endfunction
 
-    function bit same_below(bit [31:0] window, bit [31:0] first, int length);
-      for (int i = 0; i < length && i < 32; i++) if (window[i] != first[i]) return 0;
+    function bit same_match(bit [31:0] window, bit [31:0] first, int from, int length);
+      for (int i = from; i < from + length && i < 32; i++) if (window[i] != first[i]) return 0;
       return 1;
     endfunction
 
@@ -470,7 +470,7 @@ package gly_lvl_tb_pkg;
             first = (windows.size() > 0) ? match_offset(windows[0][g]) : -1;
             same  = first >= 0;
             foreach (windows[r])
-            if (same && !same_below(windows[r][g], windows[0][g], first + pattern_length)) same = 0;
+            if (same && !same_match(windows[r][g], windows[0][g], first, pattern_length)) same = 0;
             clean[g][half]  = same;
             offset[g][half] = first;
           end
