@@ -115,7 +115,7 @@ Features not built
   Unit      Cells   Area (um2)  Slow setup/hold   Fast setup/hold   Run
   ========  ======  ==========  ================  ================  =======
   gly_seq   2,622   476         +251 / +30        +502 / +17        14 min
-  gly_lvl   8,288   1,251       +874 / +40        +1,368 / +22      69 min
+  gly_lvl   8,232   1,241       +900 / +34        +1,347 / +21      29 min
   gly_cmd   14,805  2,131       +238 / +51        +503 / +23        102 min
   gly_eye   19,763  2,659       +438 / +66        +596 / +18        131 min
   gly_regs  24,176  4,418       +90 / +45         +428 / +5         74 min
@@ -130,8 +130,8 @@ Features not built
   has 1,143 ps of setup slack at the slow corner. Detailed routing
   of gly_regs and gly_trk takes 12 to 16 GB, so two of them cannot run side
   by side on a machine of 23 GB. The ledger head of gly_cmd has 981 ps of
-  setup slack at the slow corner. gly_lvl and gly_cmd ran side by side,
-  beside testbench builds, hence their longer run times.
+  setup slack at the slow corner. gly_cmd ran beside another layout and
+  testbench builds, hence its longer run time.
 * A unit has 3,900 to 5,200 port bits, most of them the configuration and
   code interfaces, and most without a load. Its die is sized for its pins,
   placed two tracks apart, so the cells fill a small part of the core.

@@ -38,7 +38,7 @@ only inside an update window that the controller grants.
   Receive enable searches for the full preamble pattern at two phases half
   a UI apart, in a window that opens a beat ahead of the preamble, over
   reads spaced so that each carries its preamble. A phase
-  is taken only where every read agrees up to the end of the match, the
+  is taken only where every read agrees with the first over its match, the
   clean phase with the earlier edge is kept, and a fine edge search
   follows. The read eye sweeps a nominal Vref point and then walks the
   other points, where lanes closed at the nominal point are found by a
@@ -130,6 +130,7 @@ last documentation changes (149 checks passed, 0 failed), except where the row s
 | Gate training over every preamble length, patterns that match again 1, 2 or 4 UI later, `READS`, `FRACTION` and `GAP` over their ranges, DQS offsets at the UI edges, both ranks, 36 channels | gate the programmed fraction before the preamble, or the group failed | 1,440 groups, none off the preamble, 45 failed (all with a 31-beat pattern, which the window does not hold at every offset) | `make test` (gate_probe_preambles, gate_probe_alias) |
 | The same with `LATENCY` one beat above or below the round trip, and a glitch before the preamble, 20 channels | gate the programmed fraction before the preamble, or the group failed | none off and none failed with `LATENCY` off by a beat; with the glitch before the one-clock preamble and a pattern that ends inside the burst, 80 of 80 groups took the glitch, as the specification allows for such a pattern (missed, listed) | `make test` (gate_probe_latency) |
 | A glitch before the one-clock and two-clock preambles with a pattern one beat past the burst, `LATENCY` a beat low, exact and a beat high, 16 channels | gate the programmed fraction before the preamble, or the group failed | 640 groups, none off the preamble, none failed, none took the glitch | `make test` (gate_probe_burst_end) |
+| A glitch of 1 UI, 1 or 2 UI before the two-clock preamble, before about half of the bursts, a pattern one beat past the burst, 3 reads, 4 channels on the default build and 4 on the one-rank build | gate the programmed fraction before the preamble, or the group failed | 160 and 16 groups, none off the preamble, none failed | `make test` (gate_glitch_intermittent, corner_one_rank) |
 | Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000, the test's channel | within 3 fine steps | 2.55 read and 1.55 write with three steps of jitter, 2.54 and 2.54 with one step, no lane over | `make test` (track_target, track_target_low_jitter) |
 | Tracking error over 24 further channels, rising and falling ramps from a drawn phase against the grant grid | within 3 fine steps | read 2.38 to 4.47, over in 31 of 48 runs; write within (worst 2.80) (missed, listed) | `make sweep-tracking` (design before the restart change) |
 | Tracking under ramps at four phases against the grant grid, a traffic gap, a late grant and uneven traffic | within 3 fine steps | ramps 2.45 to 4.00 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); over 6 further channels each: gap 2.50 to 3.51, late grant 2.75 to 3.76, uneven traffic 3.50 to 4.50, late ramps 2.46 to 4.01 (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix), `make sweep-scenarios` |
@@ -148,7 +149,7 @@ last documentation changes (149 checks passed, 0 failed), except where the row s
 | CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 36 minutes 31 seconds, 216 CPU-minutes, from an empty compiler cache with nothing else running (missed, listed) | `bash .ci/run` |
 | Cells, default build | | 496,869 cells, 11 fakeram7_256x32 macros, 68,301 um2 | `make synth` (synthesis report) |
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +452 ps worst setup slack, 2.33 ns minimum period; phyupd_ack path +1,220 ps, ledger head +1,529 ps | `make synth` (floorplan report) |
-| Routed layout of every unit alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all eight met: 0 violations, 0 unrouted nets; slow corner setup +251 (gly_seq), +874 (gly_lvl), +238 (gly_cmd), +438 (gly_eye), +90 (gly_regs), +96 (gly_trk), +109 (gly_upd) and +62 ps (gly_cmp), hold +30, +40, +51, +66, +45, +31, +33 and +33 ps; fast corner setup +502, +1,368, +503, +596, +428, +962, +451 and +424 ps, hold +17, +22, +23, +18, +5, +20, +21 and +16 ps | `make pnr` |
+| Routed layout of every unit alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all eight met: 0 violations, 0 unrouted nets; slow corner setup +251 (gly_seq), +900 (gly_lvl), +238 (gly_cmd), +438 (gly_eye), +90 (gly_regs), +96 (gly_trk), +109 (gly_upd) and +62 ps (gly_cmp), hold +30, +34, +51, +66, +45, +31, +33 and +33 ps; fast corner setup +502, +1,347, +503, +596, +428, +962, +451 and +424 ps, hold +17, +21, +23, +18, +5, +20, +21 and +16 ps | `make pnr` |
 | Cells, layout-size top | | 143,778 cells, 8 fakeram7_256x32 macros, 21,366 um2 | `make netlist` (synthesis step) |
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
 | Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
