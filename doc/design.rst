@@ -187,25 +187,33 @@ Settle
 ``gly_trk`` runs the settle rounds. It requests vote jobs one rank at a time,
 counts the reads of the round, waits for the compare to drain and starts a
 settle pass, then leaves the window to the sequencer. The round counter
-selects the rounds that hold the rates, the round that clears the settle sum
-and the round that checks it. After the rounds a pass runs before each
-oscillator window, so the read targets applied there are fresh. Tracking then
-starts from the loop state as settle left it.
+selects the rounds that hold the rates and take no lead, the round that
+clears the rates, the round that clears the settle sum and the round that
+checks it. After the rounds a pass runs before each oscillator window, so the
+read targets applied there are fresh. Tracking then starts from the loop
+state as settle left it.
 
 A restart initialises the read loop as the settle of a program does, with
-every phase at its active code and every rate at 0, and ``gly_trk_osc``
+every phase at its active code, but keeps every rate for the rounds that hold
+the rates, and those rounds write their targets without a lead. Under a ramp
+that runs on through the stop with a round per grant on the 8,000-clock grid,
+those rounds last 32,000 clocks, and without the rate the codes would fall
+some eight steps behind, past the detector's range. The round that clears
+the rates drops a rate that a drift which stopped during the stop no longer
+has, which rounds under prompt grants could not learn away. ``gly_trk_osc``
 clears its rates and marks every rank so that its next count only sets the
-last count. The rate and phase kept from before the stop would stand for
-drift that need not have happened while the loops were blind, and a code led
-past the detector's range by them gives no measurement that could take it
-back. ``gly_trk`` takes an initialisation as a restart when one has already
-run since the last program start.
+last count and the count after that learns the rate with a shift set by
+``LEAD`` (see "Write loop budget"). ``gly_trk`` takes an initialisation as a
+restart when one has already run since the last program start.
 
 ``gly_trk_osc`` registers the shift of the rate update with the elapsed time
 of the measurement. It is ``KI_SHIFT`` up to ``2^KI_SHIFT`` clocks and the
 next power of two at or above the gap after that, so a long gap between two
-counts never corrects more than the rate error that they show. A true divide
-by the gap would be exact but is not allowed on signals.
+counts never corrects more than the rate error that they show. For the count
+that follows a restart's first, the power of two at or above ``LEAD`` takes
+the place of ``KI_SHIFT``. That exponent is registered from the setting, so
+the shift of a measurement is still one priority encoder on the elapsed time.
+A true divide by the gap would be exact but is not allowed on signals.
 
 Read loop budget
 ----------------
@@ -293,14 +301,15 @@ and keeps the one that points past the bound, which is what a lane far from
 its centre needs in order to be pulled in.
 
 ``scripts/read_loop_budget.py --settle`` runs settle rounds of the same
-arithmetic under the rising ramp, each applied in full before its reads (600
-clocks a round with prompt grants, 8,000 with grants on the grid). A restart
-starts like the settle of a program, with the rate at 0 and each phase at its
-code. Its codes lie two steps ahead of the centre, the lead that they had at
-the stop, less the drift during the stop. The drift either stopped with
-tracking or runs on through a short stop or one of 65,535 clocks (14.4
-steps), and restarts have 16 rounds. The figures are the codes' offset from
-the centre at the lead at hand-off and the rate against the ramp.
+arithmetic under the rising ramp, each applied in full at its window (600
+clocks a round with prompt grants, a round per grant with grants every 8,000
+clocks). A restart starts with each phase at its code and with the ramp's
+rate, which tracking had before the stop, and its codes lie two steps ahead of
+the centre, the lead that they had at the stop, less the drift during the
+stop. The drift either stopped with tracking or runs on through a short stop
+or one of 65,535 clocks (the codes then start 14.4 steps behind), and
+restarts have 16 rounds. The figures are the codes' offset at hand-off from
+the centre that their last pass aimed at and the rate against the ramp.
 
 ============================================  =======  ==============  ==============
 Case                                          Jitter   One-sided rule  Both signs
@@ -308,28 +317,34 @@ Case                                          Jitter   One-sided rule  Both sign
 settle, 40 rounds from 4 steps                1 step   -1.13, 0.60     +49.8, 8.1
 settle, 80 rounds from 4 steps                1 step   -0.49, 0.84     +46,418, 6,805
 settle, 40 rounds from 4 steps                3 steps  -0.18, 0.70     -0.18, 0.70
-restart, drift stopped, prompt grants         1 step   +0.00, -0.05    +0.00, -0.05
-restart, drift stopped, prompt grants         3 steps  +0.00, -0.01    +0.00, -0.01
-restart under the ramp, prompt grants         1 step   -1.49, 0.30     -1.32, 0.32
-restart under the ramp, grants every 8,000    1 step   +6.87, 1.91     +15.9, 2.94
-restart under the ramp, prompt grants         3 steps  -1.10, 0.35     -1.10, 0.35
-restart under the ramp, grants every 8,000    3 steps  +0.15, 0.92     +0.15, 0.92
-restart after 65,535 clocks of ramp, prompt   1 step   +1.06, 2.34     +25.1, 6.09
-restart after 65,535 clocks of ramp, prompt   3 steps  +2.36, 1.88     +22.3, 4.93
+restart, drift stopped, prompt grants         1 step   +0.00, -0.09    +0.00, -0.09
+restart, drift stopped, prompt grants         3 steps  -0.14, -0.05    -0.14, -0.05
+restart, drift stopped, grants every 8,000    1 step   -9.00, -0.07    -9.00, -0.07
+restart, drift stopped, grants every 8,000    3 steps  -0.33, -0.03    -0.33, -0.03
+restart under the ramp, prompt grants         1 step   -1.53, 0.27     -1.50, 0.29
+restart under the ramp, grants every 8,000    1 step   -6.13, 1.32     -9.13, 1.32
+restart under the ramp, prompt grants         3 steps  -1.19, 0.32     -1.19, 0.32
+restart under the ramp, grants every 8,000    3 steps  +0.36, 1.04     +0.41, 1.04
+restart after 65,535 clocks of ramp, prompt   1 step   +2.01, 2.49     +32.0, 7.03
+restart after 65,535 clocks of ramp, prompt   3 steps  +2.53, 1.89     +23.5, 5.09
+restart after 65,535 clocks of ramp, grid     1 step   -21.6, 1.32     -24.6, 1.32
+restart after 65,535 clocks of ramp, grid     3 steps  +0.02, 0.42     +0.02, 0.42
 ============================================  =======  ==============  ==============
 
 With one step of jitter a fresh settle under the ramp learns the rate only
 while a code is inside the detector's range, so it needs about twice the
-rounds that three steps need. A restart over which the drift stopped hands
-over at the centre. Under a ramp that runs on, 16 prompt rounds learn about a
-third of its rate, as the settle of a program does, and tracking learns the
-rest. With one step of jitter and rounds on the 8,000-clock grid the rate
-overshoots and the codes run ahead. A code led past the detector's range by
-a rate that is too high reads a bound that its phase already meets, so the
-rule drops the innovation and nothing pulls the rate back. The codes of a
-restart after 65,535 clocks of ramp start 14 steps behind, and the
-acquisition overshoots to about twice the ramp's rate. The rule leaves the
-tracking figures above at three steps unchanged. At one step with ``DET_GAIN`` 16 the tracking model
+rounds that three steps need. With three steps of jitter a restart over which
+the drift stopped hands over near the centre. Under a ramp that runs on, 16
+prompt rounds learn about a third of its rate, as the settle of a program
+does, and tracking learns the rest, while 16 rounds on the 8,000-clock grid
+learn all of it. With one step of jitter and rounds on the grid, the rate
+kept through the held rounds carries each phase two steps a round while the
+detector reads only one, so the codes hand over six to nine steps off whether
+or not the drift went on. Such a channel needs prompt grants in a restart's
+settle. The codes of a restart after 65,535 clocks of ramp start 14 steps
+behind. Prompt rounds then overshoot to about twice the ramp's rate, and
+rounds on the grid hand over at the centre with less than half of it. The
+rule leaves the tracking figures above at three steps unchanged. At one step with ``DET_GAIN`` 16 the tracking model
 misses 3 steps on no lane (worst 3.00), against 4 lanes (worst 3.49) with
 innovations of both signs.
 
@@ -387,11 +402,20 @@ clocks, so the lead is small.
 A restart clears the rate, and the first count of each rank after it only
 sets the last count. When the drift stopped with tracking, the counts of
 settle agree with those before the stop and the codes hand over at their
-centres. A ramp that runs on through the stop is learned again. The two
-counts of settle are one window apart and correct ``dt / 2^KI_SHIFT`` of the
-rate, about half of it on the grid, so the hand-off code trails the centre by
-up to two steps at the first tracking window, and under grants on the grid it
-keeps that shortfall. Such a restart misses the tracking target.
+centres. A ramp that runs on through the stop is learned again from the two
+counts of settle, which are one window apart. With the gain of ``KI_SHIFT``
+they would give ``dt / 2^KI_SHIFT`` of the rate, about half of it on the
+grid, and the last settle target would fall about one step short of its lead.
+A tracking window on the grid moves a code by no more than the two steps that
+the ramp adds in the meantime, so the code would keep that step for good. The
+second count of a restart therefore takes the smallest shift ``s`` with both
+``dt`` and ``LEAD`` at most ``2^s``. Firmware sets ``LEAD`` to about one
+grant interval, and on the grid the two counts lie one grant interval apart,
+so the count learns nearly the whole rate (8,000 of 8,192 on the 8,000-clock
+grid) and the codes hand over as close to their centres as in tracking. A
+count that is one off changes a target by about one count at most. Under
+prompt grants the two counts are some 850 clocks apart and the count learns
+about a tenth of the rate, which the short settle lead does not need.
 
 A ramp that runs through the first settle of a program is the one case with a
 larger offset. The two settle counts of a rank are only a training window
@@ -405,7 +429,7 @@ phase error of up to 0.45 steps at the first window that moves it by two.
 computes it, over 64 ramp start phases against the grid, eight sub-step
 offsets of the centre and both directions of the ramp. Besides the settings
 above, two restart cases track for 60,000 clocks under the ramp, stop, and
-take the first settle measurement 146,000 clocks later, with the ramp running
+take the first settle measurement at the first grant 146,000 clocks later, with the ramp running
 on (the settle of ``track_restart_slow`` under grants on the grid). Each
 settle measurement is applied at the next grant, on the grid or 300 clocks
 later, with a window interval of 8,000 or 800 clocks. The last case tracks
@@ -420,16 +444,17 @@ Case                                        Worst write error   With noise of on
 ==========================================  ==================  ==================
 ramp that starts in tracking                2.61                2.84
 ramp through the first settle               2.82                2.82
-restart under the ramp, grants on the grid  4.14                4.73
-restart under the ramp, prompt grants       2.41                3.28
-restart after the drift stopped             0.00                0.00
+restart under the ramp, grants on the grid  2.13                2.82
+restart under the ramp, prompt grants       2.53                3.03
+restart after the drift stopped             0.00                1.00
 ==========================================  ==================  ==================
 
 Without noise the phase error at the first full window stays within 0.12
-steps in tracking, 0.45 through the first settle and 0.54 at a restart under
-the ramp. With noise it reaches 0.37, 0.70 and 0.78. A rate kept over the
-stop would give 2.14 and 2.05 steps in the two restarts under the ramp and
-5.00 in the restart after the drift stopped. The script assumes counts read
+steps in tracking, 0.45 through the first settle and 0.44 at a restart under
+the ramp. With noise it reaches 0.37, 0.70 and 0.69. The restart under prompt
+grants with noise is the one case over the tracking target, by 0.03 steps,
+because its second settle count lies only a prompt window after the first and
+learns about a tenth of the rate. The script assumes counts read
 through lanes inside their eyes. A count read through a lane outside its eye
 is noise that the check of ``OSC_BOUND`` may pass, and a settle window
 applies its target in full.

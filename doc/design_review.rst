@@ -310,9 +310,12 @@ target is named.
        A write count 32,768 clocks or more after the previous one corrected up
        to three times its rate error.
      - high
-     - A restart initialises both loops as a program's settle does (phase
-       from the active code, no rate), and a write count corrects at most its
-       own rate error after any gap.
+     - A restart predicts nothing over the stop. Each read phase starts at
+       its active code, the write loop starts without a rate, and the read
+       rates that tracking had carry the phases only through the settle
+       rounds that hold them, which take no lead, before they are cleared
+       and learned again (F8). A write count corrects at most its own rate
+       error after any gap.
      - ``track_restart_hold``, ``track_restart_probe_short``,
        ``track_restart_probe_long``, ``track_restart_probe_reverse``,
        ``track_restart_probe_grid``, ``track_stop``, ``abort_track``,
@@ -363,3 +366,24 @@ target is named.
        below the preamble's match do not spoil a phase.
      - ``gate_glitch_intermittent``, ``corner_one_rank``, ``make unit-lvl``
        (``gate_glitch``)
+   * - F8
+     - A restart of tracking under a ramp of one step per 4,000 clocks that
+       runs on, grants every 8,000 clocks: the restart cleared the read
+       rates, so the four settle rounds that hold them (32,000 clocks) left
+       the phases behind a drift of eight steps, the codes fell past the
+       detector's range, and settle handed over read codes 13 to 16 steps
+       off. Oscillator counts read through lanes outside their eyes then
+       drove one rank's write codes 28 to 30 steps off. The write loop's
+       second count after the restart learned half of the rate, so its codes
+       handed over a step further behind than before the stop and, moving
+       two steps a window like the ramp, never caught up.
+     - high
+     - The held rounds of a restart's settle keep the rates of tracking and
+       take no lead, and the next round clears the rates, so a drift that
+       stopped during the stop leaves no rate behind. The write loop's
+       second count of a rank after a restart takes its least shift from
+       ``LEAD`` instead of ``KI_SHIFT``.
+     - ``track_restart_ramp_grid``, ``track_restart_ramp_prompt``,
+       ``track_restart_hold``, ``track_restart_probe_grid``,
+       ``make unit-trk`` (``restart_ramp``, ``restart_ramp_grid``,
+       ``restart_still``)

@@ -691,13 +691,15 @@ least ``SETTLE_CHK.READS`` reads in the round (0 acts as 64, and a pass with
 ``N`` of 0 counts as one read). It then waits until every read has been
 compared and four more clocks, and runs one pass of the read loop. In the
 first ``floor(ROUNDS / 4)`` rounds (of the effective ``ROUNDS``) the pass
-leaves every rate unchanged (``R' = R``), so the innovations of the
-acquisition are not taken for drift. The pass writes every read target of
-every enabled rank with the step limit off, and the sequencer applies them in
-a training window, so a code moves to its target in one window. The targets
-carry the tracking lead, because under slow grants a settle target waits for
-its window as long as a tracking target does. The next round starts once no
-code is pending.
+leaves every rate unchanged (``R' = R``) and its targets take no lead
+(``F = 0``), so the innovations of the acquisition are not taken for drift.
+The next round sets every rate to 0 before its pass, and the rounds from
+there on learn the rates. The pass writes every read target of every enabled
+rank with the step limit off, and the sequencer applies them in a training
+window, so a code moves to its target in one window. The targets of the
+rounds that learn the rates carry the tracking lead, because under slow
+grants a settle target waits for its window as long as a tracking target
+does. The next round starts once no code is pending.
 
 For the check, every lane keeps the sum ``Z`` of its innovations ``X`` over
 the last ``2^CHECK`` rounds (``Z`` is cleared at the start of round
@@ -733,13 +735,16 @@ range (one step of jitter under the tracking ramp), only codes that come back
 inside it teach the rate, and the acquisition takes about twice the rounds.
 
 A restart of tracking (``CTRL.TRK_EN`` set again after tracking stopped, see
-"Stopping and restart") goes through settle in the same way, from the same
-initialisation, and nothing is predicted over the stop. The active codes have
-not moved during the stop, so the first round measures the centre where the
-codes sit, whether or not the drift went on. The rate and phase of tracking
-are not kept, because they would stand for drift that need not have happened
-while the loops were blind, and a code led past the detector's range by them
-gives no measurement that could take it back.
+"Stopping and restart") goes through settle in the same way, except that its
+initialisation keeps the rates of tracking (see "Read loop"). Nothing is
+predicted over the stop. The active codes have not moved during the stop, so
+the first round measures the centre where the codes sit, whether or not the
+drift went on. While the rounds hold the rates, the kept rates carry each
+phase along a drift that runs on, which moves two steps in each round under
+the tracking ramp with grants every 8,000 clocks. The round after them sets
+the rates to 0, as in every settle, because a drift that stopped during the
+stop would leave rates that rounds under prompt grants are too short to take
+back.
 
 Settle counts as a step for the step timeout and for ``CTRL.ABORT``. On
 either, a job of the settle step that is running is stopped, shadow writes
@@ -791,12 +796,14 @@ For every (rank, lane) the loop keeps a phase ``P`` in units of ``2^-16`` fine
 step, and for every (rank, group) a rate ``R`` in units of ``2^-24`` fine step
 per clock. Drift follows the group's DQS path, so the rate is shared by the
 lanes of a group. The settle initialisation sets ``P`` to the active read code
-times ``2^16``, sets ``R`` to 0 and clears the votes and ``Z``, in the settle
-step of a program started by ``CTRL.START`` and in a restart of tracking alike.
-When tracking starts without the settle step (``CTRL.SETTLE_EN`` 0), the same
+times ``2^16`` and clears the votes and ``Z``, in the settle step of a program
+started by ``CTRL.START`` and in a restart of tracking alike. When tracking
+starts without the settle step (``CTRL.SETTLE_EN`` 0), the same
 initialisation runs at the start of tracking. An initialisation counts as a
-restart when one has already run since the last ``CTRL.START`` or reset, and
-a restart also clears the write loop's rates (see "Write loop").
+restart when one has already run since the last ``CTRL.START`` or reset. A
+restart keeps every ``R`` for the settle rounds that hold the rates (see
+"Settle step") and clears the write loop's rates (see "Write loop"). Any
+other initialisation sets ``R`` to 0.
 
 A pass visits every lane of every enabled rank in turn, one (rank, group)
 after the other. In tracking a pass starts
@@ -852,7 +859,8 @@ Quantity      Value
 ============  ================================================================
 ``R'``        ``R + floor(S * Q(n) / 2^(KR_SHIFT + 8))`` when ``n > 0``,
               otherwise ``R``, limited to ``+-(2^19 - 1)``
-``U``         ``LEAD + floor(INTERVAL / 2)``, limited to 65535
+``U``         ``LEAD + floor(INTERVAL / 2)``, limited to 65535, and 0 in a
+              settle round that holds the rates
 ``F``         ``floor(R' * U / 2^8)``
 ``V``         ``P' + F`` of each lane
 target        ``floor((V + 2^16 - 1) / 2^16)`` when ``F >= DIR_MIN * 2^12``,
@@ -941,7 +949,10 @@ sets ``Y`` to ``C0`` and ``V`` to 0, and a restart of tracking sets ``V`` of
 every group to 0. ``dt`` is the number of clocks between the ends of the
 rank's previous accepted measurement and this one, saturated at 65535, and
 ``s`` is the smallest number that is at least ``KI_SHIFT`` and has
-``dt <= 2^s``. For each group, with ``G`` the signed ``TRK_GAIN``:
+``dt <= 2^s``. For the rank's first count after a restart that updates
+``V`` (normally its second), unless the rank has taken a baseline since, ``s``
+is instead the smallest number that has ``dt <= 2^s`` and ``LEAD <= 2^s``.
+For each group, with ``G`` the signed ``TRK_GAIN``:
 
 =========  ===================================================================
 Quantity   Value
@@ -980,14 +991,21 @@ comes 65535 clocks or more after the rank's previous one gives no rate, so it
 only sets ``Y``. This is usually the case at the first settle of a program,
 when a rank was measured last at its baseline and later ranks trained since.
 The first count of a rank after a restart is taken the same way whatever its
-``dt``, because the rate of tracking before the stop, like the read loop's,
-would stand for drift that need not have happened while the loop was blind.
+``dt``, because the rate of tracking before the stop would stand for drift
+that need not have happened while the loop was blind.
 The settle of a program and the start of tracking do not clear ``V``, so
 tracking starts with the rate that settle left.
 
 A count ``dt`` clocks after the previous one corrects ``dt / 2^s`` of the
 rate error. Up to ``2^KI_SHIFT`` clocks that is the loop's gain, and a longer
 gap corrects between half and all of the error, never more.
+
+After a restart the rate starts from 0, and the two counts of settle are all
+that the hand-off target can learn it from. Their gain therefore follows
+``LEAD`` rather than ``KI_SHIFT``. With grants on a grid of about ``LEAD``
+clocks the counts lie one grant interval apart, and the second count takes
+nearly the whole rate of a drift that runs on. An error of one count in it
+changes a target by about one count.
 
 A settle target is applied in full by the next training window, so its lead
 ``S`` stands for the wait for that window. The block takes the interval ``I``
@@ -1013,15 +1031,18 @@ since the rank's baseline, because the oscillator sees drift only. With
 ``PERIOD`` 2,000, ``WAIT`` 200, two ranks, ``KI_SHIFT`` 14 and ``LEAD`` 8,000,
 under the tracking ramp with grants on a fixed grid of 8,000 clocks, the write
 error stays within the tracking target of three fine steps whenever the ramp
-starts, as long as its counts are read through lanes inside their eyes, and
-after a restart over which the drift stopped. A drift that runs on through a
-stop is learned again from the counts after the restart, and until then the
-codes trail it (see the design description). A grant that comes ``d`` clocks
-after its slot adds ``d / 4,000`` steps, which are not recovered. When a set
-of measurements fits in ``PERIOD``, the count behind a write target is at
-most ``PERIOD`` plus the length of one set old when a window applies it, so
-with ``PERIOD`` 2,000, ``WAIT`` 200 and two ranks it is at most about 2,500
-clocks.
+starts, as long as its counts are read through lanes inside their eyes. After
+a restart whose settle windows come on the grant grid it stays within that
+target from the hand-off on, whether the drift came to rest during the stop or
+runs on at the ramp's rate. Under prompt grants the second count of settle
+follows the first closely and learns only a small part of the rate, so
+tracking learns the rest after the hand-off (see the design description). A
+grant that
+comes ``d`` clocks after its slot adds ``d / 4,000`` steps, which are not
+recovered. When a set of measurements fits in ``PERIOD``, the count behind a
+write target is at most ``PERIOD`` plus the length of one set old when a
+window applies it, so with ``PERIOD`` 2,000, ``WAIT`` 200 and two ranks it is
+at most about 2,500 clocks.
 
 In tracking, a measurement set starts at hand-off and then every
 ``TRK_OSC.PERIOD`` clocks (0 turns the write loop off), independently of
@@ -1066,10 +1087,11 @@ raised again once the stop has completed (with ``phyupd_type`` 2 after
 ``STATUS.TRACKING`` has fallen, unless tracking is restarted through settle).
 
 Tracking resumes only through settle, because the codes drift while the loops
-are stopped. Its settle starts the read loop from the active codes and the
-write loop without a rate, so tracking resumes from what is measured after
-the stop. Once tracking has run since the last ``CTRL.START`` or reset, a
-write that sets ``CTRL.TRK_EN`` while the block is idle, or while
+are stopped. Its settle starts the read loop's phases from the active codes
+and carries them on the rates of tracking only until they are acquired, and it
+starts the write loop without a rate, so tracking resumes from what is
+measured after the stop. Once tracking has run since the last ``CTRL.START``
+or reset, a write that sets ``CTRL.TRK_EN`` while the block is idle, or while
 ``STATUS.TRACKING`` is still 1 after a stop, restarts it: when the stop has
 completed, the settle step runs for every enabled rank under training rules
 (``STATUS.BUSY`` 1, windows of ``phyupd_type`` 0) and tracking windows resume

@@ -81,7 +81,7 @@ runs whose register writes differed by two.
   error before the stop is 3.50 steps (4 lanes of rank 1, 1.51 steps behind
   at their first full window). The restart under the running ramp, with
   grants every 8,000 clocks, hands over after 146,017 clocks, and the worst
-  errors after it are 2.50 steps read and 2.50 write, with no lane over.
+  errors after it are 2.50 steps read and 1.50 write, with no lane over.
 
 * ``gate_probe_latency`` fails on ``preamble edge less FRACTION``, in its
   two runs with a glitch of 1 UI two beats before the one-clock preamble,
@@ -332,30 +332,34 @@ Weaknesses
   the same way (up to 3.56 steps read under prompt grants, and 3.28 and
   3.45 under grants every 8,000 clocks where a ramp reverses the drift that
   tracking had learned).
-* A restart starts both loops without a rate, so a drift that runs on
-  through a stop is learned again after it. The write loop's model puts the
-  worst write error after such a restart at 4.14 steps with settle's windows
-  on the 8,000-clock grid and 2.41 with prompt grants, and after a
-  65,535-clock stop under a running ramp the read model's rate overshoots to
-  about twice the ramp and hands codes over up to 2.4 steps ahead. The
-  restarts under a running ramp that the tests run stay within the target
-  (``track_restart_slow`` 2.50 read and write after its restart,
+* A restart keeps the read rates only through the settle rounds that hold
+  them and hands over rates learned in its own rounds, and the write loop
+  starts without a rate. Under prompt grants the rounds learn about a third
+  of a ramp's read rate and the write loop's second count about a tenth of
+  its write rate, and tracking learns the rest. The write loop's model puts
+  the worst write error after a restart under the ramp with prompt grants at
+  2.53 steps, and at 3.03 with oscillator noise of one count, over the
+  target by 0.03. After a 65,535-clock stop under a running ramp the read
+  model's prompt rounds overshoot to about twice the ramp's rate and hand
+  codes over 2.5 steps ahead. The restarts under a running ramp that the
+  tests run stay within the target (``track_restart_ramp_grid``,
+  ``track_restart_ramp_prompt``, ``track_restart_slow`` after its restart,
   ``track_stop``, ``abort_track``, ``track_restart_drain``), and so do the
-  restarts of the ``track_restart_probe_*`` tests whose drift runs on, or
-  reverses, at half or a quarter of the ramp's rate (at most 2.78 steps read
-  and 1.68 write).
+  restarts of the ``track_restart_probe_*`` tests.
+* With one step of jitter and a restart's settle rounds on the 8,000-clock
+  grid, the read loop's model hands codes over six to nine steps off,
+  whether or not the drift ran on through the stop. The held rounds move a
+  phase two steps a round, by the kept rate or by a drift the rate does not
+  know, while the detector reads only about one. Such a channel needs prompt
+  grants during a restart's settle. No top-level test runs this case.
 * Settle corrects the write codes only after its last round, and a restart's
-  settle under grants every 8,000 clocks takes about 136,000 clocks, so a
+  settle under grants every 8,000 clocks takes about 146,000 clocks, so a
   write drift that runs on through such a restart carries the write centres
-  away from codes that do not move meanwhile. In
-  ``track_restart_probe_grid``, under a quarter step per 4,000 clocks, write
-  codes used up to 0.65 of their eye's half-width, which fits the drift over
-  its 30,000-clock stop and that settle (about 10 steps). The test records
-  the worst share and not its clock, so where it fell is reasoned, not
-  measured. Under the tracking ramp the same settle would leave write codes
-  about 34 steps off, beyond every eye of the envelope (by reasoning, not
-  run). ``track_restart_slow`` runs such a restart and does not check the
-  eyes.
+  away from codes that do not move meanwhile. Under the tracking ramp the
+  write codes of ``track_restart_ramp_grid`` lie 35 to 37 steps off over the
+  stop and that settle, beyond every eye of the envelope, and the read codes
+  up to 9.5 steps off. The test checks the eyes from the restart's hand-off
+  on, as the specification asks.
 * The first oscillator count after a baseline, when it comes less than
   65,535 clocks later, turns any shift since the baseline into rate, so a
   static shift of 4 steps moves rank 1's write codes 5 steps in

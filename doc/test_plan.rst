@@ -768,6 +768,26 @@ range for a feedback noise of 3 steps.
        half a step per 4,000 clocks for 40,000 clocks and rest through a
        stop of 700 clocks.
      - As above.
+   * - ``track_restart_ramp_grid``
+     - Six channels (``+CHANNELS`` and ``+FIRST_CHANNEL`` run others), eyes
+       of 0.45 to 0.6 UI, three steps of jitter and 96 steps of room above
+       every centre, trained with the specified loop settings and
+       ``OSC_BOUND`` 0. From the hand-off the controller reads about 0.04
+       times per clock per rank and grants fall on an 8,000-clock grid of
+       drawn phase, during the restart's settle too. Every centre rises one
+       step per 4,000 clocks without end. ``CTRL.TRK_EN`` is cleared 40,000
+       to 48,000 clocks after the hand-off and set again 5,000 to 30,000
+       clocks later.
+     - The restart runs settle in a training window and ends with
+       ``PROG_DONE``, and ``SETTLE_OK`` agrees with ``ITEM_FAIL`` and
+       ``FAIL_INFO``. For 80,000 clocks from the restart's hand-off every
+       read and write code is within 3 steps of its centre and inside its
+       eye, and from the program's hand-off to the stop inside its eye. The
+       rise must stay within the room above the centres.
+   * - ``track_restart_ramp_prompt``
+     - As ``track_restart_ramp_grid`` with four channels and prompt grants
+       from the write that sets ``TRK_EN`` to the restart's hand-off.
+     - As ``track_restart_ramp_grid``.
    * - ``track_late_grant``
      - Grants on the grid and the ramp. Once every code takes the full limit,
        one slot is granted 1,000 clocks late, then the grid itself moves by

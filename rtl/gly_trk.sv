@@ -76,6 +76,8 @@ module gly_trk
   logic [READS_W-1:0] reads_goal;
   logic [7:0] check_rounds;
   logic settle_ok;
+  logic holding;
+  logic relearn;
   logic initialised;
   logic restart;
   logic handed;
@@ -248,7 +250,7 @@ module gly_trk
           next_state = ST_INIT;
           pi_start = 1'b1;
           pi_init = 1'b1;
-          pi_rate_clear = 1'b1;
+          pi_rate_clear = !initialised;
         end else if (ctl.track) begin
           // tracking without settle starts the loop from the active codes
           next_state = ST_TRACK;
@@ -293,8 +295,11 @@ module gly_trk
           pi_settle = 1'b1;
           pi_sum_clear = round == round_limit - check_rounds;
           pi_check = round == round_limit - 8'd1;
-          // the rate learns only once the phase has been acquired
-          pi_rate_hold = round < (round_limit >> 2);
+          // The rate learns only once the phase has been acquired, and from 0.
+          // A restart's rate carries the phase through the held rounds but is
+          // not handed on, because short rounds could not learn it away.
+          pi_rate_hold = holding;
+          pi_rate_clear = relearn;
         end
       end
 
@@ -393,6 +398,8 @@ module gly_trk
       round <= '0;
       round_reads <= '0;
       settle_ok <= 1'b0;
+      holding <= 1'b0;
+      relearn <= 1'b0;
       initialised <= 1'b0;
       handed <= 1'b0;
       drained <= 1'b0;
@@ -417,6 +424,10 @@ module gly_trk
       end else if ((state == ST_PASS) && (next_state == ST_WINDOW)) begin
         round <= round + 8'd1;
       end
+
+      // a round lasts far longer than the clock that these flags lag it by
+      holding <= round < (round_limit >> 2);
+      relearn <= round == (round_limit >> 2);
 
       // an initialisation after an earlier one since the program start is a restart
       if (cfg.start) initialised <= 1'b0;
@@ -652,11 +663,13 @@ module gly_trk
   end
 
   // A read target is applied anywhere up to an interval after its pass, so it
-  // aims half an interval beyond the lead.
+  // aims half an interval beyond the lead. Settle rounds that hold the rate
+  // take no lead.
   assign read_lead_sum = {1'b0, lead_q} + 17'(cfg.trk_interval >> 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) read_lead <= '0;
+    else if ((mode == MODE_SETTLE) && holding) read_lead <= '0;
     else read_lead <= read_lead_sum[16] ? '1 : read_lead_sum[15:0];
   end
 

@@ -95,9 +95,9 @@ module gly_trk_osc
 
   // rate gain shift for a gap of elapsed clocks, the power of two at or above
   // the gap once that is longer than 2^shift
-  function automatic logic [4:0] gap_shift(logic [15:0] elapsed, logic [3:0] shift);
+  function automatic logic [4:0] gap_shift(logic [15:0] elapsed, logic [4:0] shift);
     logic [4:0] result;
-    result = {1'b0, shift};
+    result = shift;
     for (int s = 0; s < 16; s++) begin
       if ((elapsed > (16'(1) << s)) && (5'(s + 1) > result)) result = 5'(s + 1);
     end
@@ -138,6 +138,8 @@ module gly_trk_osc
   logic run_hold;
   logic [4:0] run_shift;
   logic [RANKS-1:0] tracked;
+  logic [RANKS-1:0] relearn;
+  logic [4:0] lead_shift;
   logic run_tracked;
   logic [15:0] window_clocks;
   logic [15:0] window_interval;
@@ -337,6 +339,10 @@ module gly_trk_osc
   // rate, so it keeps the rate and only restarts the count difference. A
   // restart marks every rank that way, because drift during the stop is not
   // the rate to follow.
+  // The rank's next count learns the rate with the lead's power of two as the
+  // least shift instead of KI_SHIFT. On the grant grid the two counts of settle
+  // lie about the lead apart, so the hand-off target takes nearly the whole
+  // rate, and a count that is one off moves it by about one count.
   // A settle window applies a target in full, so a settle target leads by the
   // wait that the last window interval predicts, at most the tracking lead. Only
   // a rank whose rate comes from tracking takes a lead in settle, because the
@@ -360,6 +366,8 @@ module gly_trk_osc
       run_hold <= 1'b0;
       run_shift <= '0;
       tracked <= '0;
+      relearn <= '0;
+      lead_shift <= '0;
       window_clocks <= '0;
       window_interval <= '0;
     end else begin
@@ -393,6 +401,14 @@ module gly_trk_osc
         end
       end
 
+      for (int r = 0; r < RANKS; r++) begin
+        if (restart) relearn[r] <= 1'b1;
+        else if ((rank == RANK_W'(r)) && store_run && (state == OSC_START)) relearn[r] <= 1'b0;
+        else if (measured && (rank == RANK_W'(r)) && (since[r] != '1)) relearn[r] <= 1'b0;
+      end
+
+      lead_shift <= gap_shift(lead, 5'd0);
+
       if (measured) begin
         run_span <= SPAN_W'(run_lead) + SPAN_W'(read_clocks) + SPAN_W'(wait_clks >> 1);
         run_hold <= 1'b0;
@@ -400,7 +416,7 @@ module gly_trk_osc
           if (rank == RANK_W'(r)) begin
             run_elapsed <= since[r];
             run_hold    <= since[r] == '1;
-            run_shift   <= gap_shift(since[r], rate_shift);
+            run_shift   <= gap_shift(since[r], relearn[r] ? lead_shift : {1'b0, rate_shift});
           end
         end
       end

@@ -102,50 +102,56 @@ def run(args, rng, phase, sign):
     return worst, terms
 
 
-def settle(args, rng, ramp, round_clocks, rounds, start_offset):
-    """Settle rounds under a ramp, each round applied in full before its reads.
+def settle(args, rng, ramp, round_clocks, rounds, start_offset, start_rate):
+    """Settle rounds under a ramp, each round applied in full at its window.
 
-    Every settle, a restart's too, starts with the rate at 0 and each phase at
-    its code, so a restart differs from the first settle of a program only in
-    where its codes start: ahead of the centre by the lead they had at the
-    stop, less the drift during the stop.
+    Each phase starts at its code. A program's settle starts with the rate at
+    0, a restart with the rate of tracking before the stop, and its codes
+    start ahead of the centre by the lead they had at the stop, less the drift
+    during the stop. The rounds that hold the rate take no lead and the next
+    one starts the rate from 0. Windows are prompt or on the grant grid.
     """
     groups = args.groups
     lanes = groups * args.group_bits
     group_of = np.arange(lanes) // args.group_bits
-    lead = args.lead + args.interval // 2
     gain = args.det_gain / 16.0
     dir_min = args.dir_min / 16.0
     draws = (1 << args.votes) // 8
+    hold = rounds // 4
 
-    rate = np.zeros(groups)
+    rate = np.full(groups, start_rate)
     code = np.floor(start_offset + rng.uniform(0.0, 1.0, lanes))
     phase_est = code.copy()
     t = 0.0
+    last_pass = 0.0
+    lead = 0.0
     for k in range(rounds):
         # one collection per lane from the reads of the round
         t += round_clocks
         middle = t - round_clocks / 2
         jitter = rng.uniform(-args.jitter, args.jitter, (draws, lanes))
         share = np.where(ramp * middle - code + jitter > 0, 1.0, -1.0).mean(axis=0)
-        predicted = phase_est + rate[group_of] * round_clocks
+        if k == hold:
+            rate[:] = 0.0
+        predicted = phase_est + rate[group_of] * (t - last_pass)
+        last_pass = t
         innovation = code + share * gain - predicted + rate[group_of] * (t - middle)
         if args.one_sided:
             saturated = np.abs(share) >= 7.0 / 8.0
             innovation = np.where(saturated & (share > 0), np.maximum(innovation, 0.0), innovation)
             innovation = np.where(saturated & (share < 0), np.minimum(innovation, 0.0), innovation)
         phase_est = predicted + innovation * 2.0 ** -args.kp_shift
-        if k >= rounds // 4:
+        if k >= hold:
             total = np.bincount(group_of, weights=innovation, minlength=groups)
             rate = rate + total / args.group_bits * 2.0 ** -(args.kr_shift + 8)
+        lead = 0.0 if k < hold else float(args.lead + args.interval // 2)
         ahead = rate[group_of] * lead
         value = phase_est + ahead
         code = np.where(ahead >= dir_min, np.ceil(value),
                         np.where(ahead <= -dir_min, np.floor(value), np.floor(value + 0.5)))
-        if round_clocks < GRID:
-            continue
-        t += GRID - round_clocks
-    offset = code - ramp * (t + lead)
+        if round_clocks >= GRID:
+            t = (t // GRID + 1) * GRID
+    offset = code - ramp * (last_pass + lead)
     return offset, rate / RAMP
 
 
@@ -176,17 +182,20 @@ def main():
     rng = np.random.default_rng(args.seed)
     if args.settle:
         # A restart's codes start about two steps ahead of the centre, the lead
-        # that they had under the ramp at the stop, less the drift of the stop.
+        # that they had under the ramp at the stop, less the drift of the stop,
+        # and its rate is the ramp's.
         stopped = RAMP * args.stop
-        cases = [("settle under the ramp", RAMP, 600, 40, 4.0),
-                 ("settle under the ramp", RAMP, 600, 80, 4.0),
-                 ("settle under the ramp", RAMP, 600, 16, 0.0),
-                 ("restart, drift stopped", 0.0, 600, 16, 2.0),
-                 ("restart under the ramp", RAMP, 600, 16, 2.0),
-                 ("restart under the ramp", RAMP, GRID, 16, 2.0),
-                 ("restart under the ramp", RAMP, 600, 16, 2.0 - stopped)]
-        for name, ramp, round_clocks, rounds, start_offset in cases:
-            offset, rate = settle(args, rng, ramp, round_clocks, rounds, start_offset)
+        cases = [("settle under the ramp", RAMP, 600, 40, 4.0, 0.0),
+                 ("settle under the ramp", RAMP, 600, 80, 4.0, 0.0),
+                 ("settle under the ramp", RAMP, 600, 16, 0.0, 0.0),
+                 ("restart, drift stopped", 0.0, 600, 16, 2.0, RAMP),
+                 ("restart, drift stopped", 0.0, GRID, 16, 2.0, RAMP),
+                 ("restart under the ramp", RAMP, 600, 16, 2.0, RAMP),
+                 ("restart under the ramp", RAMP, GRID, 16, 2.0, RAMP),
+                 ("restart under the ramp", RAMP, 600, 16, 2.0 - stopped, RAMP),
+                 ("restart under the ramp", RAMP, GRID, 16, 2.0 - stopped, RAMP)]
+        for name, ramp, round_clocks, rounds, start_offset, start_rate in cases:
+            offset, rate = settle(args, rng, ramp, round_clocks, rounds, start_offset, start_rate)
             print(f"{name}, {rounds} rounds of {round_clocks} clocks from {start_offset:+.1f} steps: "
                   f"codes {offset.mean():+.2f} ({offset.min():+.2f} to {offset.max():+.2f}) "
                   f"from the centre at the lead, rate {rate.mean():.2f} of the ramp")

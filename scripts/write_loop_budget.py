@@ -51,11 +51,14 @@ class Loop:
         self.noise = noise
         self.rng = rng
         self.hold = False
+        self.relearn = False
 
     def restart(self):
-        """A restart clears the rate, and its first count only sets Y."""
+        """A restart clears the rate, its first count only sets Y, and the next
+        count takes its least shift from LEAD."""
         self.v = 0
         self.hold = True
+        self.relearn = True
 
     def measure(self, start, drift, lead=LEAD):
         count = BASE + math.floor(COUNTS_PER_STEP * drift(start + RUN_MIDDLE) + 0.5)
@@ -65,7 +68,9 @@ class Loop:
         dt = min(DT_LIMIT, end - self.last_end)
         if dt < DT_LIMIT and not self.hold:
             # a gap longer than 2^KI_SHIFT takes the power of two at or above it
-            shift = max(KI_SHIFT, (dt - 1).bit_length())
+            least = (LEAD - 1).bit_length() if self.relearn else KI_SHIFT
+            shift = max(least, (dt - 1).bit_length())
+            self.relearn = False
             innovation = (count - self.y) * (1 << 20) - self.v * dt
             self.v = max(-RATE_LIMIT, min(RATE_LIMIT, self.v + (innovation >> shift)))
         self.hold = False
@@ -156,7 +161,7 @@ def restart_under_ramp(noise, seed, grid_phase, offset, sign, prompt):
     for start in range(-TRACKED, 0, PERIOD):
         loop.measure(start, drift)
     lead = min(LEAD, PROMPT_ROUND if prompt else GRID)
-    start = SETTLE_ROUNDS
+    start = grant(SETTLE_ROUNDS) + PROMPT_GRANT
     loop.restart()
     for _ in range(2):
         code, end, _ = loop.measure(start, drift, lead)

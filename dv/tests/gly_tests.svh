@@ -649,6 +649,7 @@
   `include "t_gate_burst_end.svh"
   `include "t_gate_intermittent.svh"
   `include "t_restart_probe.svh"
+  `include "t_restart_ramp.svh"
   `include "t_stop_probe.svh"
 
   // Every class of tests runs in its own process. Verilator emits each process as
@@ -902,6 +903,20 @@
       "track_restart_probe_short", "track_restart_probe_long", "track_restart_probe_reverse",
           "track_restart_probe_grid":
         t_track_restart_probe(test_name);
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  // restarts under a ramp that runs on, several channels each
+  initial begin : restart_ramp_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "track_restart_ramp_grid": t_track_restart_ramp(test_name, 0);
+      "track_restart_ramp_prompt": t_track_restart_ramp(test_name, 1);
       default: ran = 0;
     endcase
     test_class_end(ran);

@@ -116,6 +116,7 @@ module gly_trk_tb
   bit training_windows;
   bit hold_windows;
   int training_delay;
+  longint training_period;
   longint win_period;
   longint next_window;
   int windows_applied;
@@ -181,6 +182,7 @@ module gly_trk_tb
   longint osc_end[RANKS];
   bit osc_tracked[RANKS];
   bit osc_restarted[RANKS];
+  bit osc_relearn[RANKS];
   int settle_lead_writes;
   int expected_rejects;
   longint last_rd_write[RANKS][GROUPS];
@@ -392,16 +394,25 @@ module gly_trk_tb
       last_any_take = cycle;
       pass_time = int'((cycle - 1) % 65536);
       if (settle_pass) ref_rounds++;
-      // every initialisation clears the read rates, a restart the write rates too
+      // the first initialisation clears the read rates, a restart the write rates
       if (dut.u_pi.mode_init) begin
         for (int r = 0; r < RANKS; r++) begin
-          for (int g = 0; g < GROUPS; g++) ref_rate[r][g] = 0;
-          if (!ref_fresh) begin
+          if (ref_fresh) begin
+            for (int g = 0; g < GROUPS; g++) ref_rate[r][g] = 0;
+          end else begin
             for (int g = 0; g < GROUPS; g++) osc_rate_ref[r][g] = 0;
             osc_restarted[r] = 1'b1;
+            osc_relearn[r] = 1'b1;
           end
         end
         ref_fresh = 1'b0;
+      end
+
+      // the first settle round that learns the rates starts them from 0
+      if (settle_pass && (ref_rounds - 1 == round_limit() / 4)) begin
+        for (int r = 0; r < RANKS; r++) begin
+          for (int g = 0; g < GROUPS; g++) ref_rate[r][g] = 0;
+        end
       end
     end
     sum_clear = settle_pass && (ref_rounds == round_limit() - (1 << int'(cfg.settle_check)) + 1);
@@ -451,7 +462,9 @@ module gly_trk_tb
       ref_rate[rank][group] = limit(ref_rate[rank][group] +
                                     floor_shift(sum * reciprocal(count), int'(cfg.trk_kr_shift) + 8),
                                     RATE_LIMIT);
-    forward = floor_shift(ref_rate[rank][group] * read_lead(), 8);
+    // rounds that hold the rate take no lead
+    if (settle_pass && (ref_rounds - 1 < round_limit() / 4)) forward = 0;
+    else forward = floor_shift(ref_rate[rank][group] * read_lead(), 8);
     if (!dut.u_pi.mode_init) begin
       for (int b = 0; b < GROUP_BITS; b++)
         expected.value[b] = pi_target(new_phase[b], forward, int'(cfg.trk_dir_min));
@@ -493,6 +506,7 @@ module gly_trk_tb
     int lead;
     bit hold;
     bit restarted;
+    int shift;
     int gaps[$];
     for (int g = 0; g < GROUPS; g++) read_counts[rank][g] = job_counts[g];
     dt = int'(cycle - osc_end[rank]);
@@ -503,6 +517,7 @@ module gly_trk_tb
     lead = (settle_mode && !osc_tracked[rank]) ? 0 : int'(cfg.trk_lead);
     if (!settle_mode) osc_tracked[rank] = !baseline_run;
     if (baseline_run) begin
+      osc_relearn[rank] = 1'b0;
       for (int g = 0; g < GROUPS; g++) begin
         baseline_count[rank][g] = job_counts[g];
         osc_last[rank][g] = job_counts[g];
@@ -525,10 +540,18 @@ module gly_trk_tb
     span_high = span_low + 14;
     hold = (dt >= 65535) || restarted;
 
+    // the count after a restart's first takes the lead's power of two as the least shift
+    shift = int'(cfg.trk_ki_shift);
+    if (osc_relearn[rank] && !hold) begin
+      shift = 0;
+      while (int'(cfg.trk_lead) > (1 << shift)) shift++;
+    end
+    if (!hold) osc_relearn[rank] = 1'b0;
+
     // the gaps that the unit may have counted, both sides of a change of the gain shift
     gaps = '{dt - 6, dt + 6};
-    if ((dt - 6 <= (1 << int'(cfg.trk_ki_shift))) && (dt + 6 > (1 << int'(cfg.trk_ki_shift))))
-      gaps = '{dt - 6, dt + 6, 1 << int'(cfg.trk_ki_shift), (1 << int'(cfg.trk_ki_shift)) + 1};
+    if ((dt - 6 <= (1 << shift)) && (dt + 6 > (1 << shift)))
+      gaps = '{dt - 6, dt + 6, 1 << shift, (1 << shift) + 1};
     for (int g = 0; g < GROUPS; g++) begin
       group_write_t expected;
       longint rates[2];
@@ -546,14 +569,14 @@ module gly_trk_tb
       rates[1] = -RATE_LIMIT;
       foreach (gaps[i]) begin
         gap_rate = osc_rate(osc_rate_ref[rank][g], job_counts[g], osc_last[rank][g], gaps[i],
-                            int'(cfg.trk_ki_shift), hold);
+                            shift, hold);
         if (gap_rate < rates[0]) rates[0] = gap_rate;
         if (gap_rate > rates[1]) rates[1] = gap_rate;
       end
       rate_low  = rates[0] - (hold ? 0 : 2);
       rate_high = rates[1] + (hold ? 0 : 2);
       osc_rate_ref[rank][g] = osc_rate(osc_rate_ref[rank][g], job_counts[g], osc_last[rank][g], dt,
-                                       int'(cfg.trk_ki_shift), hold);
+                                       shift, hold);
       osc_last[rank][g] = job_counts[g];
       expected.rank = rank;
       expected.group = g;
@@ -885,9 +908,11 @@ module gly_trk_tb
       end
       cres.idle <= (outstanding == 0) && (mrr_queue.size() == 0);
 
-      // windows
+      // windows, training ones a few clocks after the request or on a grid
       if (training_windows && !hold_windows && dirty && !ctl.busy) begin
-        if (training_delay == 0) begin
+        if ((training_period > 0) && (cycle % training_period != 0)) begin
+          training_delay = 0;
+        end else if (training_delay == 0) begin
           for (int r = 0; r < RANKS; r++) begin
             for (int l = 0; l < LANES; l++) begin
               active_rd[r][l] = shadow_rd[r][l];
@@ -1048,6 +1073,7 @@ module gly_trk_tb
     training_windows = 1'b0;
     hold_windows = 1'b0;
     training_delay = 5;
+    training_period = 0;
     win_period = 0;
     next_window = 0;
     windows_applied = 0;
@@ -1080,6 +1106,7 @@ module gly_trk_tb
       baseline_known[r] = 1'b0;
       osc_tracked[r] = 1'b0;
       osc_restarted[r] = 1'b0;
+      osc_relearn[r] = 1'b0;
       osc_end[r] = 0;
       for (int g = 0; g < GROUPS; g++) last_rd_write[r][g] = 0;
       for (int g = 0; g < GROUPS; g++) osc_base[r][g] = rng.range(1500, 2500);
@@ -1753,10 +1780,9 @@ module gly_trk_tb
   // since its baseline is led by the rate of the two settle counts, and some
   // of those targets must differ from the targets without the lead. The lead
   // is set below the shortest settle round, so the design must take all of
-  // it. KI_SHIFT drops to 4 for settle, so that a gap of one window corrects
-  // at least half of the rate error. The codes start low and a fast rate gain
-  // learns the ramp within a few counts in tracking, so the ramp stays inside
-  // the code range.
+  // it. The second count takes the power of two at or above the lead as its
+  // least shift. The codes start low and a fast rate gain learns the ramp
+  // within a few counts in tracking, so the ramp stays inside the code range.
   task automatic test_restart_write();
     bit ok;
     int rounds;
@@ -1778,7 +1804,6 @@ module gly_trk_tb
     expect_rd.delete();
     expect_wr.delete();
     win_period = 0;
-    cfg.trk_ki_shift = 4'd4;
 
     place_read_codes(2);
     first_job = jobs.size();
@@ -1806,23 +1831,34 @@ module gly_trk_tb
     end_test("restart_write");
   endtask
 
-  // A restart after a stop over which the drift stopped. The ramp runs from
-  // the hand-off of a program's settle to the stop and the centres stay put
-  // from then on, so the restart's settle must leave every code at its centre
-  // and tracking must keep it there. Grants are prompt throughout.
-  task automatic test_restart_still();
+  // first tracking grant, on the fixed grid of the settle windows or at random
+  function automatic longint next_grant(int grant_period, bit grid);
+    if (grid) return (cycle / longint'(grant_period) + 1) * longint'(grant_period);
+    return cycle + longint'(rng.range(50, grant_period));
+  endfunction
+
+  // A restart after a stop. The ramp runs from the hand-off of a program's
+  // settle to the stop, and then either stops with tracking or runs on
+  // through the stop and after it. The restart's settle must hand over codes
+  // that tracking keeps within three steps of their centres and inside their
+  // eyes. Tracking grants come every 1,000 clocks or on the 8,000-clock grid,
+  // and the restart's settle windows are prompt or on the same grid. Under a
+  // running ramp the read limit is the worst error of the read loop's budget,
+  // 3.5 steps, because the loop misses three steps on a few lanes whatever the
+  // start. Write codes are held to three steps in every case.
+  task automatic test_restart(string name, bit running, int grant_period, bit settle_grid);
     bit ok;
     int rounds;
     int stopped;
     int eye_half;
-    int read_over;
-    int write_over;
     int outside;
     real read_worst;
     real write_worst;
     int read_lane;
     int write_lane;
-    start_test("restart_still");
+    real read_limit;
+    start_test(name);
+    read_limit = running ? 3.5 : 3.0;
     jitter = 3;
     traffic_pct = 4 * RANKS;
     cfg.trk_interval = 16'd1024;
@@ -1830,32 +1866,46 @@ module gly_trk_tb
     cfg.trk_osc_period = 16'd2000;
     cfg.trk_osc_wait = 16'd200;
     eye_half = (45 << FINE_W) / 200;
+
+    // A settle on the grant grid lasts about 32 steps of the ramp, so a
+    // ramp that runs on through it starts from a quarter of the code range.
+    if (running && settle_grid) begin
+      for (int r = 0; r < RANKS; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          centre[r][l] = real'(CENTRE / 2 + rng.range(-12, 12)) + real'(rng.range(1, 99)) / 100.0;
+          active_wr[r][l] = CENTRE / 2 + rng.range(-12, 12);
+          shadow_wr[r][l] = active_wr[r][l];
+        end
+      end
+    end
     for (int r = 0; r < RANKS; r++) pulse_baseline(r);
     place_read_codes(2);
     run_settle(400000, ok, rounds);
     if (!ok) fail("settle of the program not settled");
 
-    // ramp from hand-off to the stop
+    // ramp from hand-off to the stop, or on through it
     drift_start = cycle;
-    drift_end = cycle + 40000;
+    drift_end = running ? (64'sd1 << 62) : cycle + 40000;
     rd_rate = 1.0 / 4000.0;
     wr_rate = 1.0 / 4000.0;
-    win_period = 1000;
-    next_window = cycle + rng.range(50, 1000);
+    win_period = grant_period;
+    next_window = next_grant(grant_period, settle_grid);
     ctl.track = 1'b1;
-    tick(40000);
+    tick(running ? rng.range(40000, 48000) : 40000);
     stop_tracking();
     expect_wr.delete();
     win_period = 0;
-    stopped = rng.range(40000, 70000);
+    stopped = running ? rng.range(5000, 30000) : rng.range(40000, 70000);
     tick(stopped);
 
     // restart through settle
+    training_period = settle_grid ? grant_period : 0;
     run_settle(400000, ok, rounds);
+    training_period = 0;
     if (ok != !ref_over)
       fail($sformatf("restart settle ok %0d, reference check over bound %0d", ok, ref_over));
-    win_period = 1000;
-    next_window = cycle + rng.range(50, 1000);
+    win_period = grant_period;
+    next_window = next_grant(grant_period, settle_grid);
     ctl.track = 1'b1;
     read_worst = 0.0;
     write_worst = 0.0;
@@ -1890,12 +1940,14 @@ module gly_trk_tb
     $display("   after hand-off worst read error %0.2f (rank %0d lane %0d), write %0.2f (rank %0d lane %0d)",
              read_worst, read_lane / LANES, read_lane % LANES, write_worst, write_lane / LANES,
              write_lane % LANES);
-    if (read_worst > 3.0) fail($sformatf("read error %0.2f steps after the restart exceeds 3", read_worst));
+    if (read_worst > read_limit)
+      fail($sformatf("read error %0.2f steps after the restart exceeds %0.1f", read_worst,
+                     read_limit));
     if (write_worst > 3.0)
       fail($sformatf("write error %0.2f steps after the restart exceeds 3", write_worst));
     if (outside > 0) fail($sformatf("%0d samples of a code outside its eye of %0d steps either way",
                                     outside, eye_half));
-    end_test("restart_still");
+    end_test(name);
   endtask
 
   // a count far from the baseline is dropped and reported, the other groups go on
@@ -1957,7 +2009,10 @@ module gly_trk_tb
       test_settle_ramp(1);
       test_settle_ramp(3);
     end
-    if (only == "" || only == "restart_still") test_restart_still();
+    if (only == "" || only == "restart_still") test_restart("restart_still", 1'b0, 1000, 1'b0);
+    if (only == "" || only == "restart_ramp") test_restart("restart_ramp", 1'b1, 8000, 1'b0);
+    if (only == "" || only == "restart_ramp_grid")
+      test_restart("restart_ramp_grid", 1'b1, 8000, 1'b1);
 
     $display("trk: %0d passed, %0d failed", passed, failed);
     $finish;
