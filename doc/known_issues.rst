@@ -32,22 +32,26 @@ tracking figures move by a fraction of a step with the timing of a run,
 and the same design met or missed the tracking target (``track_target``) in
 runs whose register writes differed by two.
 
-* ``track_ramp_handoff`` fails on ``read error`` and
-  ``at its first full window``. Each of the four ramps starts at the
-  hand-off of a restart, 200, 2,000, 4,000 and 7,800 clocks after a grant
-  slot, so the loop meets it with no rate. The worst read errors are 3.01,
-  2.45, 3.06 and 4.00 steps (11, 0, 45 and 1 lanes over). The lag at the
-  first saturated window freezes the read codes 1.01 to 2.01 steps behind
-  the centre, over the one step that the frozen-offset check allows.
+* ``track_ramp_handoff`` fails on ``read error``,
+  ``at its first full window`` and ``toward a target``. Each of the four
+  ramps starts at the hand-off of a restart, 200, 2,000, 4,000 and 7,800
+  clocks after a grant slot, so the loop meets it with a rate learned while
+  the drift was at rest. The worst read errors are 3.00, 3.44, 4.05 and
+  3.00 steps (15, 4, 66 and 0 lanes over). The lag at the first saturated
+  window freezes the read codes 1.01 to 2.06 steps behind the centre, over
+  the one step that the frozen-offset check allows. Two read codes of the
+  third ramp moved one step toward a target 3.05 steps away, for the reason
+  given under ``track_ramp_late``.
 * ``track_ramp_handoff_mirror`` fails on ``read error``,
   ``at its first full window`` and ``toward a target``. The same ramps with
-  the directions swapped reach 3.01, 3.44, 3.06 and 3.00 steps (7, 2, 51 and
+  the directions swapped reach 3.00, 3.45, 3.05 and 2.99 steps (8, 6, 52 and
   0 lanes over), with first-window offsets of 1.01 to 1.46 steps behind. In
-  the first ramp one read code moved one step in a window whose centre, led
-  by a grant interval, lay 3.00 steps away, where the test expects the full
-  two. A code moves toward the design's own target by up to two steps, so
-  that target lay one step from the code, short of the led centre by the
-  lag that gives the read error.
+  this run no code moved short of a target, and in others one read code of
+  the first ramp moved one step in a window whose centre, led by a grant
+  interval, lay 3.00 steps away, where the test expects the full two. A code
+  moves toward the design's own target by up to two steps, so that target
+  lay one step from the code, short of the led centre by the lag that gives
+  the read error.
 * ``track_ramp_late`` fails on ``read error``, ``at its first full window``
   and ``toward a target``. Ramps that start after 100,000 quiet clocks of
   tracking reach 3.00, 3.45, 3.05 and 3.00 steps of read error at the four

@@ -135,9 +135,9 @@ last documentation changes (149 checks passed, 0 failed), except where the row s
 | A glitch of 1 UI, 1 or 2 UI before the two-clock preamble, before about half of the bursts, a pattern one beat past the burst, 3 reads, 4 channels on the default build and 4 on the one-rank build | gate the programmed fraction before the preamble, or the group failed | 160 and 16 groups, none off the preamble, none failed | `make test` (gate_glitch_intermittent, corner_one_rank) |
 | Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000, the test's channel | within 3 fine steps | 2.55 read and 1.55 write with three steps of jitter, 2.54 and 2.54 with one step, no lane over | `make test` (track_target, track_target_low_jitter) |
 | Tracking error over 24 further channels, rising and falling ramps from a drawn phase against the grant grid | within 3 fine steps | read 2.38 to 4.47, over in 31 of 48 runs; write within (worst 2.80) (missed, listed) | `make sweep-tracking` (design before the restart change) |
-| Tracking under ramps at four phases against the grant grid, a traffic gap, a late grant and uneven traffic | within 3 fine steps | ramps 2.45 to 4.00 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); over 6 further channels each: gap 2.50 to 3.51, late grant 2.75 to 3.76, uneven traffic 3.50 to 4.50, late ramps 2.46 to 4.01 (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix), `make sweep-scenarios` |
+| Tracking under ramps at four phases against the grant grid, a traffic gap, a late grant and uneven traffic | within 3 fine steps | ramps 2.45 to 4.05 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); over 6 further channels each: gap 2.50 to 3.51, late grant 2.75 to 3.76, uneven traffic 3.50 to 4.50, late ramps 2.46 to 4.01 (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix), `make sweep-scenarios` |
 | Restarts of tracking: under a running ramp (slow grants, and on a channel of one step), and after the drift came to rest over a stop of 45,000 and 65,000 clocks | within 3 fine steps after the restart, no code out of its eye | under the ramp 2.50 read and 1.50 write after the restart with slow grants (3.50 before its stop, missed), 2.95 and 1.65 on one step; after a rest 2.00 read and 0.00 write, settle reports settled, no code out of its eye | `make test` (track_restart_slow, track_stop, abort_track, track_restart_hold) |
-| Restarts after 12 stops of 300 to 100,000 clocks, with the drift at rest, running on or reversed, prompt grants and grants every 8,000 clocks | within 3 fine steps after the restart, no code out of its eye | worst 2.78 read and 1.68 write, every settle reported settled, no code out of its eye | `make test` (track_restart_probe_short, track_restart_probe_long, track_restart_probe_reverse, track_restart_probe_grid) |
+| Restarts after 12 stops of 300 to 100,000 clocks, with the drift at rest, running on or reversed, prompt grants and grants every 8,000 clocks | within 3 fine steps after the restart, no code out of its eye | worst 2.87 read and 1.67 write, every settle reported settled, no code out of its eye | `make test` (track_restart_probe_short, track_restart_probe_long, track_restart_probe_reverse, track_restart_probe_grid) |
 | Restarts under a ramp of one step per 4,000 clocks that runs on through the stop, grants every 8,000 clocks, stops of 5,000 to 30,000 clocks 40,000 to 48,000 clocks after the hand-off, 6 channels with the restart's settle on the grid and 4 with prompt grants during it | within 3 fine steps after the restart, no code out of its eye | on the grid 2.97 read and 2.06 write, with prompt settle grants 2.43 read and 2.55 write, settle reports settled, no code out of its eye after the hand-off | `make test` (track_restart_ramp_grid, track_restart_ramp_prompt) |
 | Abort in each of the six steps, early, in the middle and in the exit range, on both ranks, then a full rerun | outcome as specified, rerun on target | passed | `make test` (abort_table to abort_write_eye, abort_early, abort_middle, abort_exit) |
 | Abort at every clock of a table step with an exit range, abort and timeout of settle among back-to-back reads, a table PRE with COL bits | exit range not sent again once run, no command after the stop, PRE not widened | passed | `make test` (abort_exit_range, settle_stop_reads, table_precharge) |
