@@ -123,7 +123,7 @@ Features not built
   gly_cmd   14,805  2,131       +238 / +51        +503 / +23        102 min
   gly_eye   19,763  2,659       +438 / +66        +596 / +18        131 min
   gly_regs  24,176  4,418       +90 / +45         +428 / +5         74 min
-  gly_trk   49,719  8,880       +96 / +31         +962 / +20        97 min
+  gly_trk   49,958  8,811       +161 / +24        +994 / +20        102 min
   gly_upd   11,086  1,588       +109 / +33        +451 / +21        62 min
   gly_cmp   18,939  2,894       +62 / +33         +424 / +16        75 min
   ========  ======  ==========  ================  ================  =======

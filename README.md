@@ -152,7 +152,7 @@ last documentation changes (149 checks passed, 0 failed), except where the row s
 | CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 36 minutes 31 seconds, 216 CPU-minutes, from an empty compiler cache with nothing else running (missed, listed) | `bash .ci/run` |
 | Cells, default build | | 496,869 cells, 11 fakeram7_256x32 macros, 68,301 um2 | `make synth` (synthesis report) |
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +452 ps worst setup slack, 2.33 ns minimum period; phyupd_ack path +1,220 ps, ledger head +1,529 ps | `make synth` (floorplan report) |
-| Routed layout of every unit alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all eight met: 0 violations, 0 unrouted nets; slow corner setup +251 (gly_seq), +900 (gly_lvl), +238 (gly_cmd), +438 (gly_eye), +90 (gly_regs), +96 (gly_trk), +109 (gly_upd) and +62 ps (gly_cmp), hold +30, +34, +51, +66, +45, +31, +33 and +33 ps; fast corner setup +502, +1,347, +503, +596, +428, +962, +451 and +424 ps, hold +17, +21, +23, +18, +5, +20, +21 and +16 ps | `make pnr` |
+| Routed layout of every unit alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all eight met: 0 violations, 0 unrouted nets; slow corner setup +251 (gly_seq), +900 (gly_lvl), +238 (gly_cmd), +438 (gly_eye), +90 (gly_regs), +161 (gly_trk), +109 (gly_upd) and +62 ps (gly_cmp), hold +30, +34, +51, +66, +45, +24, +33 and +33 ps; fast corner setup +502, +1,347, +503, +596, +428, +994, +451 and +424 ps, hold +17, +21, +23, +18, +5, +20, +21 and +16 ps | `make pnr` |
 | Cells, layout-size top | | 143,778 cells, 8 fakeram7_256x32 macros, 21,366 um2 | `make netlist` (synthesis step) |
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
 | Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
