@@ -370,15 +370,14 @@ Weaknesses
   ``settle_offset``.
 * A count read through a lane outside its eye passes ``OSC_BOUND`` in most
   cases, and in settle its target is applied in full.
-* ``bash .ci/run`` misses its CPU budget and its wall-time aim. On a clean
-  clone with 8 cores, an empty compiler cache and nothing else running it
-  took 36 minutes 31 seconds and 216 CPU-minutes (user plus system),
-  against about 30 minutes and at most 150 CPU-minutes. A run of the same
-  design beside a synthesis and a netlist build took 37 minutes 40 seconds
-  and 215 CPU-minutes. An earlier design with nearly the same tests took
-  113 CPU-minutes on another machine of the same kind, so the figure moves
-  with the host as well as the load. It has not been run on 2 cores, where
-  it may take close to the 120-minute limit.
+* The CPU time of ``bash .ci/run`` moves with the host. On a clean clone
+  with 8 cores, an empty compiler cache and nothing else running it took 22
+  minutes 24 seconds and 132 CPU-minutes (user plus system), inside the aim
+  of about 30 minutes and the budget of 150 CPU-minutes. On four cores
+  beside a layout job it took 58 minutes 33 seconds and 145 CPU-minutes.
+  Nearly the same tests took 216 CPU-minutes on another machine of the same
+  kind, which would miss the budget. It has not been run on 2 cores, where
+  it takes at least about 66 minutes at the measured CPU time.
 * A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is
   checked at the top level by ``stop_apply_withheld`` with the test's own
   timing of the grants, and in the update and sequencer unit testbenches.
