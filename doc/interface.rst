@@ -1057,8 +1057,13 @@ tracking window is requested.
 Stopping and restart
 ''''''''''''''''''''
 
-When ``CTRL.TRK_EN`` is cleared no pass or job starts any more. A job in
-progress runs to its end and its reads are compared. An oscillator
+A pass or job can start up to the clock in which the APB write that clears
+``CTRL.TRK_EN`` completes, and none starts after that clock. An oscillator
+measurement that starts in that clock presents the first command of its start
+range in the fifth clock after it, when the range begins with a command. A
+measurement whose first command is presented by that fifth clock may
+therefore still run as a job in progress. A job in progress runs to its end
+and its reads are compared. An oscillator
 measurement whose start range has been requested is one job: it waits
 ``TRK_OSC.WAIT`` clocks and runs its read range as usual, and its count is
 then dropped, so it changes neither the loop's state nor
