@@ -156,7 +156,10 @@ from registers, and takes the group's votes from ``gly_trk_vote``. The rate
 advance over the pass interval, the rate times the age of the votes and the
 vote difference times ``DET_GAIN`` are three multiplies in one stage, and
 the saturation test of the collection (``8 |D| >= 7 T``) is made beside them.
-The next stage forms the prediction and the measurement, the one after it the
+In a settle pass the same stage moves the code of a saturated lane toward
+its votes by what the detector's range falls short of two steps, as the start
+of the measurement. The next
+stage forms the prediction and the measurement, the one after it the
 innovation, which it sets to 0 when a saturated lane points back from its
 bound, and the phase update and the write-back follow in the fifth. The
 write always meets the other bank, because groups start an even number of
@@ -168,7 +171,9 @@ the lead, and the rounding of the four or eight targets, one stage each. The
 group's targets then go to a four-entry queue, whose space a group reserves
 when its visit starts, so the pipeline never stalls. Each entry carries the
 step limit of the pass that wrote it. ``gly_trk`` adds half the pass interval
-to ``LEAD`` in a register, so the lead multiply sees one 16-bit operand.
+to ``LEAD`` in a register, so the lead multiply sees one 16-bit operand. In
+the settle rounds that hold the rates a second register takes the smaller of
+that sum and the clocks since the previous pass.
 The loop settings (the shifts, ``DET_GAIN``, ``DIR_MIN``, the vote counts,
 the settle check and bound, ``WR_GAIN``, ``LEAD`` and ``OSC_BOUND``) reach
 both loops through a copy in ``gly_trk`` flops, one clock behind the
@@ -187,30 +192,36 @@ Settle
 ``gly_trk`` runs the settle rounds. It requests vote jobs one rank at a time,
 counts the reads of the round, waits for the compare to drain and starts a
 settle pass, then leaves the window to the sequencer. The round counter
-selects the rounds that hold the rates and take no lead, the round that
-clears the rates, the round that clears the settle sum and the round that
-checks it. After the rounds a pass runs before each oscillator window, so the
-read targets applied there are fresh. Tracking then starts from the loop
-state as settle left it.
+selects the rounds that hold the rates, the round that clears the rates, the
+round that clears the settle sum and the round that checks it. A round that
+holds the rates leads its targets by the clocks since the previous pass,
+because its next round reads them about that long after the pass, whether the
+grants are prompt or on a grid. The rounds that learn the rates take the
+tracking lead. After the rounds a pass runs before each oscillator window, so
+the read targets applied there are fresh, and those passes take the tracking
+lead that the first tracking window needs. Tracking then starts from the
+loop state as settle left it.
 
 A restart initialises the read loop as the settle of a program does, with
 every phase at its active code, but keeps every rate for the rounds that hold
-the rates, and those rounds write their targets without a lead. Under a ramp
-that runs on through the stop with a round per grant on the 8,000-clock grid,
+the rates, and those rounds lead their targets along it. Under a ramp that
+runs on through the stop with a round per grant on the 8,000-clock grid,
 those rounds last 32,000 clocks, and without the rate the codes would fall
 some eight steps behind, past the detector's range. The round that clears
 the rates drops a rate that a drift which stopped during the stop no longer
 has, which rounds under prompt grants could not learn away. ``gly_trk_osc``
 clears its rates and marks every rank so that its next count only sets the
-last count and the count after that learns the rate with a shift set by
-``LEAD`` (see "Write loop budget"). ``gly_trk`` takes an initialisation as a
-restart when one has already run since the last program start.
+last count. A count that sets only the last count, after a restart or after
+a gap of 65,535 clocks, marks its rank so that the next count learns the rate
+with a shift set by ``LEAD`` and the rank's settle targets take the lead (see
+"Write loop budget"). ``gly_trk`` takes an initialisation as a restart when
+one has already run since the last program start.
 
 ``gly_trk_osc`` registers the shift of the rate update with the elapsed time
 of the measurement. It is ``KI_SHIFT`` up to ``2^KI_SHIFT`` clocks and the
 next power of two at or above the gap after that, so a long gap between two
 counts never corrects more than the rate error that they show. For the count
-that follows a restart's first, the power of two at or above ``LEAD`` takes
+that follows one without a rate, the power of two at or above ``LEAD`` takes
 the place of ``KI_SHIFT``. That exponent is registered from the setting, so
 the shift of a measurement is still one priority encoder on the elapsed time.
 A true divide by the gap would be exact but is not allowed on signals.
@@ -291,62 +302,78 @@ Saturated collections
 ~~~~~~~~~~~~~~~~~~~~~
 
 The detector's range is ``DET_GAIN / 16`` steps, the channel's peak jitter
-``J``. The lead of one grant interval puts a code about 2.1 steps ahead of the
-centre under the tracking ramp, which is beyond that range when ``J`` is 1. A
-settle round applies its target in full, so every code of such a channel
-reads saturated on the late side. Its measurement ``A - J`` still lies above
-the phase, so an innovation taken at face value would push the phase and the
-rate further ahead in every round. The one-sided rule drops that innovation
-and keeps the one that points past the bound, which is what a lane far from
-its centre needs in order to be pulled in.
+``J``. In tracking the lead of one grant interval puts a code about 2.1 steps
+ahead of the centre under the tracking ramp, which is beyond that range when
+``J`` is 1, so such a code reads saturated on the late side. Its measurement
+``A - J`` still lies above the phase, and an innovation taken at face value
+would push the phase and the rate further ahead in every pass. The one-sided
+rule drops that innovation and keeps the one that points past the bound,
+which is what a lane far from its centre needs in order to be pulled in.
 
-``scripts/read_loop_budget.py --settle`` runs settle rounds of the same
-arithmetic under the rising ramp, each applied in full at its window (600
-clocks a round with prompt grants, a round per grant with grants every 8,000
-clocks). A restart starts with each phase at its code and with the ramp's
-rate, which tracking had before the stop, and its codes lie two steps ahead of
-the centre, the lead that they had at the stop, less the drift during the
-stop. The drift either stopped with tracking or runs on through a short stop
-or one of 65,535 clocks (the codes then start 14.4 steps behind), and
-restarts have 16 rounds. The figures are the codes' offset at hand-off from
-the centre that their last pass aimed at and the rate against the ramp.
+A settle target is read by the next round, so a round that holds the rates
+leads by the clocks since the previous pass, and a phase that the kept rate
+carries along its centre reads a code near it, saturated only when the phase
+is off by more than ``J``. On the grid the tracking lead of the later rounds
+is about one round as well. On the
+8,000-clock grid the ramp moves two steps a round. A settle of a program, and
+every settle after its round that clears the rates, starts the rate from 0
+against that drift, and a centre taken at the bound corrects the phase by
+``J / 2`` a round. With ``J`` of 1 the phase falls several steps behind
+before the rate catches up, and the rate then overshoots and carries the
+codes as far ahead. Settle therefore takes a saturated centre at least two
+steps from the code, the drift of a round on the grid, which corrects the
+phase by at least one step a round, and the twelve rounds that learn the rate
+then learn the ramp's (see the table). A detector of two steps or more keeps
+its bound. On a channel with less jitter than ``DET_GAIN / 16`` steps a
+collection can saturate next to its centre, and the round then moves the
+phase by a step or more, so ``DET_GAIN`` should not be set above the
+channel's jitter.
 
-============================================  =======  ==============  ==============
-Case                                          Jitter   One-sided rule  Both signs
-============================================  =======  ==============  ==============
-settle, 40 rounds from 4 steps                1 step   -1.13, 0.60     +49.8, 8.1
-settle, 80 rounds from 4 steps                1 step   -0.49, 0.84     +46,418, 6,805
-settle, 40 rounds from 4 steps                3 steps  -0.18, 0.70     -0.18, 0.70
-restart, drift stopped, prompt grants         1 step   +0.00, -0.09    +0.00, -0.09
-restart, drift stopped, prompt grants         3 steps  -0.14, -0.05    -0.14, -0.05
-restart, drift stopped, grants every 8,000    1 step   -9.00, -0.07    -9.00, -0.07
-restart, drift stopped, grants every 8,000    3 steps  -0.33, -0.03    -0.33, -0.03
-restart under the ramp, prompt grants         1 step   -1.53, 0.27     -1.50, 0.29
-restart under the ramp, grants every 8,000    1 step   -6.13, 1.32     -9.13, 1.32
-restart under the ramp, prompt grants         3 steps  -1.19, 0.32     -1.19, 0.32
-restart under the ramp, grants every 8,000    3 steps  +0.36, 1.04     +0.41, 1.04
-restart after 65,535 clocks of ramp, prompt   1 step   +2.01, 2.49     +32.0, 7.03
-restart after 65,535 clocks of ramp, prompt   3 steps  +2.53, 1.89     +23.5, 5.09
-restart after 65,535 clocks of ramp, grid     1 step   -21.6, 1.32     -24.6, 1.32
-restart after 65,535 clocks of ramp, grid     3 steps  +0.02, 0.42     +0.02, 0.42
-============================================  =======  ==============  ==============
+``scripts/read_loop_budget.py --settle`` runs 16 settle rounds of the same
+arithmetic under the rising ramp, each applied in full at its window. A round
+reads for 600 clocks after its window, and its window follows the pass at
+once with prompt grants, or comes at the next slot with grants every 8,000
+clocks. A settle of a program starts with the rate at 0 and its codes at the
+centre or four steps off. A restart starts with each phase at its code and
+with the ramp's rate, which tracking had before the stop, and its codes lie
+two steps ahead of the centre, the lead that they had at the stop, less the
+drift during the stop. The drift either stopped with tracking or runs on
+through a short stop or one of 65,535 clocks (the codes then start 14.4 steps
+behind). The figures are the mean offset of the codes at hand-off from the
+centre that the pass after the rounds aimed at, and the rate against the
+ramp.
 
-With one step of jitter a fresh settle under the ramp learns the rate only
-while a code is inside the detector's range, so it needs about twice the
-rounds that three steps need. With three steps of jitter a restart over which
-the drift stopped hands over near the centre. Under a ramp that runs on, 16
-prompt rounds learn about a third of its rate, as the settle of a program
-does, and tracking learns the rest, while 16 rounds on the 8,000-clock grid
-learn all of it. With one step of jitter and rounds on the grid, the rate
-kept through the held rounds carries each phase two steps a round while the
-detector reads only one, so the codes hand over six to nine steps off whether
-or not the drift went on. Such a channel needs prompt grants in a restart's
-settle. The codes of a restart after 65,535 clocks of ramp start 14 steps
-behind. Prompt rounds then overshoot to about twice the ramp's rate, and
-rounds on the grid hand over at the centre with less than half of it. The
-rule leaves the tracking figures above at three steps unchanged. At one step with ``DET_GAIN`` 16 the tracking model
-misses 3 steps on no lane (worst 3.00), against 4 lanes (worst 3.49) with
-innovations of both signs.
+=========================================  ======  ============  ============
+Case                                       Grants  1 step        3 steps
+=========================================  ======  ============  ============
+settle, codes at the centre                prompt  -0.68, 0.47   -0.75, 0.49
+settle, codes at the centre                grid    +0.07, 0.97   +0.46, 0.99
+settle, codes four steps off               prompt  -1.10, 0.42   -1.10, 0.42
+settle, codes four steps off               grid    +0.32, 1.01   +0.43, 0.99
+restart, drift stopped                     prompt  +0.00, -0.02  -0.31, -0.07
+restart, drift stopped                     grid    +0.00, -0.01  +0.17, 0.03
+restart under the ramp                     prompt  -1.14, 0.42   -1.07, 0.41
+restart under the ramp                     grid    +0.20, 1.00   +0.50, 0.98
+restart after 65,535 clocks of ramp        prompt  +3.66, 2.41   +2.47, 1.74
+restart after 65,535 clocks of ramp        grid    +8.40, 1.53   +0.11, 0.91
+=========================================  ======  ============  ============
+
+Under prompt grants 16 rounds learn about half of a ramp's rate and tracking
+learns the rest, while 16 rounds on the 8,000-clock grid learn all of it, on a
+channel of one step as on one of three. A restart over which the drift stopped
+hands over at the centre. The codes of a restart after 65,535 clocks of ramp
+start 14 steps behind. With three steps of jitter a saturated round moves a
+phase by 1.5 steps. On the grid the rounds close that offset, and under prompt
+grants the rate overshoots to 1.7 times the ramp's. With one step the four
+rounds that hold the rate close four steps of it, and the rounds that learn
+the rate take the rest for drift, as "Settle step" in the interface
+specification states, so such a channel needs more rounds for a stop that
+long. Without the one-sided rule, with saturated collections taken at face
+value, a settle of a one-step channel under the ramp on the grid hands its
+codes over five to six steps ahead. The tracking passes keep the bound where
+it is. At one step with ``DET_GAIN`` 16 the tracking model misses 3 steps on
+no lane (worst 3.00), against 4 lanes (worst 3.49) with innovations of both
+signs.
 
 Write loop budget
 -----------------
@@ -402,62 +429,69 @@ clocks, so the lead is small.
 A restart clears the rate, and the first count of each rank after it only
 sets the last count. When the drift stopped with tracking, the counts of
 settle agree with those before the stop and the codes hand over at their
-centres. A ramp that runs on through the stop is learned again from the two
-counts of settle, which are one window apart. With the gain of ``KI_SHIFT``
-they would give ``dt / 2^KI_SHIFT`` of the rate, about half of it on the
-grid, and the last settle target would fall about one step short of its lead.
-A tracking window on the grid moves a code by no more than the two steps that
-the ramp adds in the meantime, so the code would keep that step for good. The
-second count of a restart therefore takes the smallest shift ``s`` with both
-``dt`` and ``LEAD`` at most ``2^s``. Firmware sets ``LEAD`` to about one
-grant interval, and on the grid the two counts lie one grant interval apart,
-so the count learns nearly the whole rate (8,000 of 8,192 on the 8,000-clock
-grid) and the codes hand over as close to their centres as in tracking. A
-count that is one off changes a target by about one count at most. Under
-prompt grants the two counts are some 850 clocks apart and the count learns
-about a tenth of the rate, which the short settle lead does not need.
+centres. The first settle count of a program is taken the same way when it
+comes 65,535 clocks or more after the rank's baseline, which 16 rounds on the
+8,000-clock grid always give. A ramp that is under way is then learned from
+the two counts of settle, which are one window apart. With the gain of
+``KI_SHIFT`` they would give ``dt / 2^KI_SHIFT`` of the rate, about half of it
+on the grid, and the last settle target would fall about one step short of
+its lead. A tracking window on the grid moves a code by no more than the two
+steps that the ramp adds in the meantime, so the code would keep that step
+for good. The count after one without a rate therefore takes the smallest
+shift ``s`` with both ``dt`` and ``LEAD`` at most ``2^s``. Firmware sets
+``LEAD`` to about one grant interval, and on the grid the two counts lie one
+grant interval apart, so the count learns nearly the whole rate (8,000 of
+8,192 on the 8,000-clock grid). A count that is one off changes a target by
+about one count at most. Under prompt grants the two counts are some 850
+clocks apart and the count learns about a tenth of the rate, which the short
+settle lead does not need.
 
-A ramp that runs through the first settle of a program is the one case with a
-larger offset. The two settle counts of a rank are only a training window
-apart, too close to give a rate, so tracking starts with a rate near zero, and
-settle takes no lead there because the rate of a rank's first count after its
-baseline is not a drift rate. The first tracking window can then apply a
-target without lead, and the code keeps an offset of up to 0.82 steps, with a
-phase error of up to 0.45 steps at the first window that moves it by two.
+The same count marks the rank's rate as free of any step since the baseline,
+so the second settle target is led by ``S``. Without that lead the hand-off
+target of a program's settle on the grid waits a whole grant interval for its
+window and is applied about two steps behind the centre, where tracking
+windows of two steps hold it. With it the codes hand over as close to their
+centres as in tracking. A rank whose first settle count comes less than
+65,535 clocks after its baseline learns its rate from the step since the
+baseline and takes no lead. Under prompt grants its window follows the count
+closely, so little is lost.
 
 ``scripts/write_loop_budget.py`` runs the loop's arithmetic as gly_trk_osc
 computes it, over 64 ramp start phases against the grid, eight sub-step
 offsets of the centre and both directions of the ramp. Besides the settings
-above, two restart cases track for 60,000 clocks under the ramp, stop, and
-take the first settle measurement at the first grant 146,000 clocks later, with the ramp running
-on (the settle of ``track_restart_slow`` under grants on the grid). Each
-settle measurement is applied at the next grant, on the grid or 300 clocks
-later, with a window interval of 8,000 or 800 clocks. The last case tracks
-for 40,000 clocks under the ramp, which stops with tracking, and restarts
-40,000 to 70,000 clocks later with prompt grants (a window every 1,000
-clocks in tracking). Its error is taken over the 30,000 clocks after the
-hand-off. The run gives:
+above, two program cases take the baseline where the ramp starts and the
+first settle measurement at the first grant 128,000 clocks later. Two
+restart cases track for 60,000 clocks under the ramp, stop, and take the
+first settle measurement at the first grant 146,000 clocks later, with the
+ramp running on (the settle of ``track_restart_slow`` under grants on the
+grid). In these four cases each settle measurement is applied at the next
+grant, on the grid or 300 clocks later, with a window interval of 8,000 or
+800 clocks. The last case tracks for 40,000 clocks under the ramp, which
+stops with tracking, and restarts 40,000 to 70,000 clocks later with prompt
+grants (a window every 1,000 clocks in tracking). Its error is taken over the
+30,000 clocks after the hand-off. The run gives:
 
-==========================================  ==================  ==================
-Case                                        Worst write error   With noise of one
-                                                                count either way
-==========================================  ==================  ==================
-ramp that starts in tracking                2.61                2.84
-ramp through the first settle               2.82                2.82
-restart under the ramp, grants on the grid  2.13                2.82
-restart under the ramp, prompt grants       2.53                3.03
-restart after the drift stopped             0.00                1.00
-==========================================  ==================  ==================
+==============================================  ==================  ==================
+Case                                            Worst write error   With noise of one
+                                                                    count either way
+==============================================  ==================  ==================
+ramp that starts in tracking                    2.61                2.84
+program's settle under the ramp, grid grants    2.13                2.88
+program's settle under the ramp, prompt grants  2.53                3.05
+restart under the ramp, grid grants             2.13                2.82
+restart under the ramp, prompt grants           2.53                3.03
+restart after the drift stopped                 0.00                1.00
+==============================================  ==================  ==================
 
 Without noise the phase error at the first full window stays within 0.12
-steps in tracking, 0.45 through the first settle and 0.44 at a restart under
-the ramp. With noise it reaches 0.37, 0.70 and 0.69. The restart under prompt
-grants with noise is the one case over the tracking target, by 0.03 steps,
-because its second settle count lies only a prompt window after the first and
-learns about a tenth of the rate. The script assumes counts read
-through lanes inside their eyes. A count read through a lane outside its eye
-is noise that the check of ``OSC_BOUND`` may pass, and a settle window
-applies its target in full.
+steps in tracking, 0.28 after a settle on the grid and 0.44 after a settle
+under prompt grants. With noise it reaches 0.37, 0.55 and 0.69. The settles
+under prompt grants with noise are the cases over the tracking target, by
+0.05 and 0.03 steps, because their second settle count lies only a prompt
+window after the first and learns about a tenth of the rate. The script
+assumes counts read through lanes inside their eyes. A count read through a
+lane outside its eye is noise that the check of ``OSC_BOUND`` may pass, and a
+settle window applies its target in full.
 
 Pipelining
 ----------

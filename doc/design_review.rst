@@ -239,8 +239,11 @@ target is named.
        last target is reached and the error grows to -4.
      - high
      - Each shadow code carries the step limit of the write that made it
-       pending. Settle read targets carry the tracking lead, and a restart's
-       settle write targets lead by the interval of settle's windows. Every
+       pending. Settle read targets lead by the clocks since the previous
+       pass while the rates are held and by the tracking lead after that,
+       both about one grant interval on a grid, and settle write targets lead by
+       the interval of settle's windows once the rank has had a tracking
+       count or a count without a rate since its baseline. Every
        read target is rewritten at each pass interval, and a phase advances
        by its rate through a traffic gap.
      - ``track_restart_slow``, ``track_traffic_gap``
@@ -313,9 +316,8 @@ target is named.
      - A restart predicts nothing over the stop. Each read phase starts at
        its active code, the write loop starts without a rate, and the read
        rates that tracking had carry the phases only through the settle
-       rounds that hold them, which take no lead, before they are cleared
-       and learned again (F8). A write count corrects at most its own rate
-       error after any gap.
+       rounds that hold them before they are cleared and learned again (F8).
+       A write count corrects at most its own rate error after any gap.
      - ``track_restart_hold``, ``track_restart_probe_short``,
        ``track_restart_probe_long``, ``track_restart_probe_reverse``,
        ``track_restart_probe_grid``, ``track_stop``, ``abort_track``,
@@ -379,11 +381,54 @@ target is named.
        two steps a window like the ramp, never caught up.
      - high
      - The held rounds of a restart's settle keep the rates of tracking and
-       take no lead, and the next round clears the rates, so a drift that
-       stopped during the stop leaves no rate behind. The write loop's
+       lead their targets along them (F9), and the next round clears the
+       rates, so a drift that stopped during the stop leaves no rate behind.
+       The write loop's
        second count of a rank after a restart takes its least shift from
-       ``LEAD`` instead of ``KI_SHIFT``.
+       ``LEAD`` instead of ``KI_SHIFT``, as every count after one without a
+       rate does (F10).
      - ``track_restart_ramp_grid``, ``track_restart_ramp_prompt``,
        ``track_restart_hold``, ``track_restart_probe_grid``,
        ``make unit-trk`` (``restart_ramp``, ``restart_ramp_grid``,
        ``restart_still``)
+   * - F9
+     - A restart of tracking on a channel of one step of jitter
+       (``DET_GAIN`` 16) under a ramp of one step per 4,000 clocks that runs
+       on, grants every 8,000 clocks: the held settle rounds took no lead, so
+       every read code was read about two steps behind the centre that the
+       kept rate followed, saturated, and gave no measurement. The round that
+       cleared the rates then left a drift of two steps a round against a
+       detector of one, the rate wound up and overshot, and settle handed
+       over read codes 8 to 11 steps ahead with ``SETTLE_OK`` 1. A program's
+       settle under a ramp that starts with it handed over codes 5 to 9 steps
+       ahead on the same channel and grid.
+     - high
+     - A settle round that holds the rates leads its targets by the clocks
+       since the previous pass, at most by the tracking lead, so its next
+       round reads them near the centre that the phase and kept rate
+       predict. A saturated collection of
+       a settle round takes its centre at least two steps from its code,
+       so a phase that is several steps off closes in a few rounds on a
+       one-step channel.
+     - ``track_restart_ramp_grid_one_step``, ``settle_ramp_grid_one_step``,
+       ``settle_ramp_grid``, ``track_restart_ramp_grid``,
+       ``track_restart_probe_grid``, ``make unit-trk``
+       (``restart_ramp_grid_1``, ``restart_still_grid_1``,
+       ``settle_ramp_grid_1``, ``settle_ramp_grid_3``)
+   * - F10
+     - A program's settle under a ramp of one step per 4,000 clocks that
+       starts with settle, grants every 8,000 clocks from then on: each
+       rank's first settle count came over 65,535 clocks after its baseline
+       and gave no rate, the second learned about half of the rate at
+       ``KI_SHIFT``, and the hand-off write target took no lead because the
+       rank had made no tracking measurement since its baseline. The window a
+       grant interval later applied the codes about two steps behind the
+       centre, and tracking, moving them two steps a window like the ramp,
+       never caught up (worst write error 3.14 to 4.09 steps).
+     - high
+     - A count without a rate, after a restart or a gap of 65,535 clocks,
+       makes the rank's next count take its least shift from ``LEAD`` and
+       lets the rank's settle write targets take the lead of settle's window
+       interval. The first count after a baseline still gives neither.
+     - ``settle_ramp_grid``, ``settle_ramp_grid_one_step``,
+       ``make unit-trk`` (``settle_write_grid``)

@@ -691,15 +691,22 @@ least ``SETTLE_CHK.READS`` reads in the round (0 acts as 64, and a pass with
 ``N`` of 0 counts as one read). It then waits until every read has been
 compared and four more clocks, and runs one pass of the read loop. In the
 first ``floor(ROUNDS / 4)`` rounds (of the effective ``ROUNDS``) the pass
-leaves every rate unchanged (``R' = R``) and its targets take no lead
-(``F = 0``), so the innovations of the acquisition are not taken for drift.
-The next round sets every rate to 0 before its pass, and the rounds from
-there on learn the rates. The pass writes every read target of every enabled
-rank with the step limit off, and the sequencer applies them in a training
-window, so a code moves to its target in one window. The targets of the
-rounds that learn the rates carry the tracking lead, because under slow
-grants a settle target waits for its window as long as a tracking target
-does. The next round starts once no code is pending.
+leaves every rate unchanged (``R' = R``), so the innovations of the
+acquisition are not taken for drift. The next round sets every rate to 0
+before its pass, and the rounds from there on learn the rates. The pass
+writes every read target of every enabled rank with the step limit off, and
+the sequencer applies them in a training window, so a code moves to its
+target in one window. The next round starts once no code is pending.
+
+A target of a round is read by the next round. Under grants on a grid that
+comes about one grant interval after the pass, and under prompt grants a few
+hundred clocks after it, in either case about as long as the pass came after
+the one before it. The targets of a round that holds the rates therefore lead
+by the clocks since the previous pass, at most by the tracking lead (``U`` in
+"Read loop"), so that a phase that the kept rate carries along its centre
+reads a code inside the detector's range. The targets of the rounds that
+learn the rates carry the tracking lead, because under slow grants a settle
+target waits for its window as long as a tracking target does.
 
 For the check, every lane keeps the sum ``Z`` of its innovations ``X`` over
 the last ``2^CHECK`` rounds (``Z`` is cleared at the start of round
@@ -726,13 +733,15 @@ some lane over ``BOUND``             not settled   ``IRQ_STATUS.ITEM_FAIL``,
 ===================================  ============  ===========================
 
 ``ROUNDS`` covers the acquisition and the check. A lane's detector saturates
-at ``DET_GAIN / 16`` steps, and its phase takes the share ``2^-KP_SHIFT`` of
-the innovation in each round, so ``ROUNDS`` must cover the rounds that bring
-the largest expected offset under one step, the ``floor(ROUNDS / 4)`` rounds
+at ``DET_GAIN / 16`` steps, a saturated lane of a settle round measures at
+least two steps, and its phase takes the share ``2^-KP_SHIFT`` of the
+innovation in each round. A phase that is far off therefore moves by half the
+larger of ``DET_GAIN / 16`` and two steps a round at ``KP_SHIFT`` 1, and
+``ROUNDS`` must cover the rounds that bring the
+largest expected offset under one step, the ``floor(ROUNDS / 4)`` rounds
 without rate learning among them, plus the ``2^CHECK`` rounds of the check.
-Where the lead of a drift under way carries the codes past the detector's
-range (one step of jitter under the tracking ramp), only codes that come back
-inside it teach the rate, and the acquisition takes about twice the rounds.
+An offset that the rounds without rate learning leave is taken for drift by
+the rounds after them.
 
 A restart of tracking (``CTRL.TRK_EN`` set again after tracking stopped, see
 "Stopping and restart") goes through settle in the same way, except that its
@@ -740,11 +749,11 @@ initialisation keeps the rates of tracking (see "Read loop"). Nothing is
 predicted over the stop. The active codes have not moved during the stop, so
 the first round measures the centre where the codes sit, whether or not the
 drift went on. While the rounds hold the rates, the kept rates carry each
-phase along a drift that runs on, which moves two steps in each round under
-the tracking ramp with grants every 8,000 clocks. The round after them sets
-the rates to 0, as in every settle, because a drift that stopped during the
-stop would leave rates that rounds under prompt grants are too short to take
-back.
+phase and lead each target along a drift that runs on, which moves two steps
+in each round under the tracking ramp with grants every 8,000 clocks. The
+round after them sets the rates to 0, as in every settle, because a drift
+that stopped during the stop would leave rates that rounds under prompt
+grants are too short to take back.
 
 Settle counts as a step for the step timeout and for ``CTRL.ABORT``. On
 either, a job of the settle step that is running is stopped, shadow writes
@@ -826,7 +835,10 @@ Quantity      Value
 ============  ================================================================
 ``Pp``        ``P + floor(R * dt / 2^8)``
 ``age``       ``(t - H) mod 2^16``, read as a signed 16-bit number
-``M``         ``A * 2^16 + floor(D * DET_GAIN * 2^12 / 2^VOTES)``
+``M``         ``A * 2^16 + floor(D * DET_GAIN * 2^12 / 2^VOTES)``, and in a
+              settle round, when the lane is saturated and ``DET_GAIN`` is
+              below 32, a further ``(32 - DET_GAIN) * 2^12`` in the
+              direction of ``D``
 ``X0``        ``M - Pp + floor(R * age / 2^8)``
 ``X``         ``X0`` when the lane is full, otherwise 0, and 0 when the lane
               is saturated and ``X0`` has the sign opposite to ``D``
@@ -843,12 +855,21 @@ lane is taken back to ``H``, so the age of its votes adds no lag.
 
 A full lane is saturated when ``8 |D| >= 7 T``, that is when at least 15 of
 every 16 votes fall on one side. Its measurement then only bounds the centre,
-which lies at ``M`` or beyond it on the side of ``D``. An innovation that
-points back from that bound is set to 0, because a code led more than
-``DET_GAIN / 16`` steps past the centre would otherwise read as a centre
-ahead of the phase and wind the rate up. A saturated lane still counts as
-full in ``n`` below, and a saturated ``X`` of the sign of ``D`` is used in
-full.
+which lies at ``A * 2^16 + floor(D * DET_GAIN * 2^12 / 2^VOTES)`` or beyond it
+on the side of ``D``. An innovation that points back from that bound is set
+to 0, because a code led more than ``DET_GAIN / 16`` steps past the centre
+would otherwise read as a centre ahead of the phase and wind the rate up. A
+saturated lane still counts as full in ``n`` below, and a saturated ``X`` of
+the sign of ``D`` is used in full.
+
+A settle round takes a saturated centre at least two steps from the code.
+On the 8,000-clock grid the tracking ramp moves two steps a round, and a rate
+that starts from 0 must be learned against that drift. A centre taken at the
+bound of a detector narrower than two steps corrects the phase by less than
+one step a round (``KP_SHIFT`` 1), so on a channel of one step the phase
+falls behind until the rate has wound up, and the rate then overshoots. Taken
+two steps out, the phase keeps up while the rate is learned. Tracking passes
+take the centre at the bound.
 
 After the last lane of a (rank, group), with ``n`` the number of its full
 lanes and ``S`` the sum of their ``X``, the group's rate and the targets of
@@ -859,8 +880,9 @@ Quantity      Value
 ============  ================================================================
 ``R'``        ``R + floor(S * Q(n) / 2^(KR_SHIFT + 8))`` when ``n > 0``,
               otherwise ``R``, limited to ``+-(2^19 - 1)``
-``U``         ``LEAD + floor(INTERVAL / 2)``, limited to 65535, and 0 in a
-              settle round that holds the rates
+``U``         ``LEAD + floor(INTERVAL / 2)``, limited to 65535, and in a
+              settle round that holds the rates the smaller of that and
+              ``dt``
 ``F``         ``floor(R' * U / 2^8)``
 ``V``         ``P' + F`` of each lane
 target        ``floor((V + 2^16 - 1) / 2^16)`` when ``F >= DIR_MIN * 2^12``,
@@ -949,10 +971,10 @@ sets ``Y`` to ``C0`` and ``V`` to 0, and a restart of tracking sets ``V`` of
 every group to 0. ``dt`` is the number of clocks between the ends of the
 rank's previous accepted measurement and this one, saturated at 65535, and
 ``s`` is the smallest number that is at least ``KI_SHIFT`` and has
-``dt <= 2^s``. For the rank's first count after a restart that updates
-``V`` (normally its second), unless the rank has taken a baseline since, ``s``
-is instead the smallest number that has ``dt <= 2^s`` and ``LEAD <= 2^s``.
-For each group, with ``G`` the signed ``TRK_GAIN``:
+``dt <= 2^s``. For the first count of a rank that updates ``V`` after a
+count that gave no rate (``V' = V`` below), unless the rank has taken a
+baseline since, ``s`` is instead the smallest number that has ``dt <= 2^s``
+and ``LEAD <= 2^s``. For each group, with ``G`` the signed ``TRK_GAIN``:
 
 =========  ===================================================================
 Quantity   Value
@@ -989,7 +1011,9 @@ trails its estimate by a rounding. A slower rate rounds to nearest, because
 the sign of a rate that small follows the noise of the counts. A count that
 comes 65535 clocks or more after the rank's previous one gives no rate, so it
 only sets ``Y``. This is usually the case at the first settle of a program,
-when a rank was measured last at its baseline and later ranks trained since.
+when a rank was measured last at its baseline and the later ranks' steps and
+the settle rounds have run since (16 rounds on the 8,000-clock grid alone
+take 128,000 clocks).
 The first count of a rank after a restart is taken the same way whatever its
 ``dt``, because the rate of tracking before the stop would stand for drift
 that need not have happened while the loop was blind.
@@ -1000,12 +1024,13 @@ A count ``dt`` clocks after the previous one corrects ``dt / 2^s`` of the
 rate error. Up to ``2^KI_SHIFT`` clocks that is the loop's gain, and a longer
 gap corrects between half and all of the error, never more.
 
-After a restart the rate starts from 0, and the two counts of settle are all
-that the hand-off target can learn it from. Their gain therefore follows
-``LEAD`` rather than ``KI_SHIFT``. With grants on a grid of about ``LEAD``
-clocks the counts lie one grant interval apart, and the second count takes
-nearly the whole rate of a drift that runs on. An error of one count in it
-changes a target by about one count.
+When the first count of settle gives no rate, at a restart or at such a
+first settle of a program, the two counts of settle are all that the hand-off
+target can learn the rate from. The gain of the second count therefore
+follows ``LEAD`` rather than ``KI_SHIFT``. With grants on a grid of about
+``LEAD`` clocks the counts lie one grant interval apart, and the second count
+takes nearly the whole rate of a drift that is under way. An error of one
+count in it changes a target by about one count.
 
 A settle target is applied in full by the next training window, so its lead
 ``S`` stands for the wait for that window. The block takes the interval ``I``
@@ -1013,12 +1038,13 @@ between the last two ends of settle's waits for a window (one wait per round
 and one per measurement set, whether a window was needed or not), saturated at
 65535 clocks, and sets ``S`` to the smaller of ``I`` and ``LEAD``. With grants
 on a grid the rounds follow the grid, so ``I`` is one grant interval. With
-prompt grants ``I`` is about one round. ``S`` is 0 on a rank that has
-completed no tracking measurement since its baseline, which is the case at the
-first settle of a program. Its first count after the baseline turns any drift
-or shift since the baseline into rate, and a lead would extrapolate it. At a
-restart the first count gives no rate, so only the second count of settle is
-led, by the rate that the two counts of the restart give.
+prompt grants ``I`` is about one round. ``S`` is 0 on a rank that has had
+neither a tracking measurement nor a count without a rate since its baseline,
+because the first count after a baseline turns any drift or shift since the
+baseline into rate, and a lead would extrapolate it. This is the case at the
+first settle of a program whose first count comes less than 65535 clocks
+after the baseline. When the first count of settle gives no rate, the second
+count is led by the rate that the two counts of settle give.
 
 ``TRK_CFG.KI_SHIFT`` sets the rate gain of this loop, and suits it when it
 is about ``log2`` of a rank's measurement period plus 3. ``G`` converts a
@@ -1032,14 +1058,14 @@ since the rank's baseline, because the oscillator sees drift only. With
 under the tracking ramp with grants on a fixed grid of 8,000 clocks, the write
 error stays within the tracking target of three fine steps whenever the ramp
 starts, as long as its counts are read through lanes inside their eyes. After
-a restart whose settle windows come on the grant grid it stays within that
-target from the hand-off on, whether the drift came to rest during the stop or
-runs on at the ramp's rate. Under prompt grants the second count of settle
-follows the first closely and learns only a small part of the rate, so
-tracking learns the rest after the hand-off (see the design description). A
-grant that
-comes ``d`` clocks after its slot adds ``d / 4,000`` steps, which are not
-recovered. When a set of measurements fits in ``PERIOD``, the count behind a
+a settle whose windows come on the grant grid it stays within that target from
+the hand-off on. This holds for the settle of a program under a ramp that
+starts with settle, and for a restart whether the drift came to rest during
+the stop or runs on at the ramp's rate. Under prompt grants the second count
+of settle follows the first closely and learns only a small part of the rate,
+so tracking learns the rest after the hand-off (see the design description).
+A grant that comes ``d`` clocks after its slot adds ``d / 4,000`` steps, which
+are not recovered. When a set of measurements fits in ``PERIOD``, the count behind a
 write target is at most ``PERIOD`` plus the length of one set old when a
 window applies it, so with ``PERIOD`` 2,000, ``WAIT`` 200 and two ranks it is
 at most about 2,500 clocks.

@@ -118,6 +118,7 @@ module gly_trk
   logic [15:0] vote_clock;
   logic [15:0] pass_time;
   logic [16:0] read_lead_sum;
+  logic [15:0] track_lead;
   logic [15:0] read_lead;
   logic [RANKS-1:0][LANES-1:0] lane_failed;
   logic in_rounds;
@@ -663,14 +664,21 @@ module gly_trk
   end
 
   // A read target is applied anywhere up to an interval after its pass, so it
-  // aims half an interval beyond the lead. Settle rounds that hold the rate
-  // take no lead.
+  // aims half an interval beyond the lead. The target of a settle round that
+  // holds the rates is read in the next round, which comes about as long
+  // after its pass as this pass came after the last one, so it aims no
+  // further than that.
   assign read_lead_sum = {1'b0, lead_q} + 17'(cfg.trk_interval >> 1);
 
   always_ff @(posedge clk) begin
+    if (!rst_n) track_lead <= '0;
+    else track_lead <= read_lead_sum[16] ? '1 : read_lead_sum[15:0];
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) read_lead <= '0;
-    else if ((mode == MODE_SETTLE) && holding) read_lead <= '0;
-    else read_lead <= read_lead_sum[16] ? '1 : read_lead_sum[15:0];
+    else if (in_rounds && holding && (pass_elapsed < track_lead)) read_lead <= pass_elapsed;
+    else read_lead <= track_lead;
   end
 
   // clocks between the starts of successive passes

@@ -137,10 +137,10 @@ module gly_trk_osc
   logic [SPAN_W-1:0] run_span;
   logic run_hold;
   logic [4:0] run_shift;
-  logic [RANKS-1:0] tracked;
+  logic [RANKS-1:0] lead_on;
   logic [RANKS-1:0] relearn;
   logic [4:0] lead_shift;
-  logic run_tracked;
+  logic run_lead_on;
   logic [15:0] window_clocks;
   logic [15:0] window_interval;
   logic [15:0] run_lead;
@@ -344,16 +344,17 @@ module gly_trk_osc
   // lie about the lead apart, so the hand-off target takes nearly the whole
   // rate, and a count that is one off moves it by about one count.
   // A settle window applies a target in full, so a settle target leads by the
-  // wait that the last window interval predicts, at most the tracking lead. Only
-  // a rank whose rate comes from tracking takes a lead in settle, because the
-  // first count after a baseline turns any step since then into rate.
+  // wait that the last window interval predicts, at most the tracking lead. A
+  // rank takes that lead only once a tracking count or a count without a rate
+  // has followed its baseline, because the first count after a baseline turns
+  // any step since then into rate.
   always_comb begin
-    run_tracked = 1'b0;
+    run_lead_on = 1'b0;
     for (int r = 0; r < RANKS; r++) begin
-      if (rank == RANK_W'(r)) run_tracked = tracked[r];
+      if (rank == RANK_W'(r)) run_lead_on = lead_on[r];
     end
     if (!settle) run_lead = lead;
-    else if (!run_tracked) run_lead = '0;
+    else if (!run_lead_on) run_lead = '0;
     else run_lead = (window_interval < lead) ? window_interval : lead;
   end
 
@@ -365,7 +366,7 @@ module gly_trk_osc
       run_span <= '0;
       run_hold <= 1'b0;
       run_shift <= '0;
-      tracked <= '0;
+      lead_on <= '0;
       relearn <= '0;
       lead_shift <= '0;
       window_clocks <= '0;
@@ -396,15 +397,15 @@ module gly_trk_osc
 
       for (int r = 0; r < RANKS; r++) begin
         if (rank == RANK_W'(r)) begin
-          if (store_run && (state == OSC_START)) tracked[r] <= 1'b0;
-          else if (measured && !store_run && !settle) tracked[r] <= 1'b1;
+          if (store_run && (state == OSC_START)) lead_on[r] <= 1'b0;
+          else if (measured && !store_run && (!settle || (since[r] == '1))) lead_on[r] <= 1'b1;
         end
       end
 
       for (int r = 0; r < RANKS; r++) begin
         if (restart) relearn[r] <= 1'b1;
         else if ((rank == RANK_W'(r)) && store_run && (state == OSC_START)) relearn[r] <= 1'b0;
-        else if (measured && (rank == RANK_W'(r)) && (since[r] != '1)) relearn[r] <= 1'b0;
+        else if (measured && (rank == RANK_W'(r))) relearn[r] <= !store_run && (since[r] == '1);
       end
 
       lead_shift <= gap_shift(lead, 5'd0);

@@ -78,6 +78,8 @@ module gly_trk_pi
   localparam logic signed [SUM_W-1:0] TARGET_MIN = -SUM_W'(1 << (SHW_W - 1));
   localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1 << (FRAC_W - 1));
   localparam logic signed [SUM_W-1:0] ALMOST_ONE = SUM_W'((1 << FRAC_W) - 1);
+  // two fine steps in units of DET_GAIN
+  localparam logic [7:0] SETTLE_REACH = 8'd32;
 
   // state memory, even and odd lanes in two banks
   localparam int SLOTS = RANKS * LANES;
@@ -176,6 +178,9 @@ module gly_trk_pi
   logic signed [GAIN_W-1:0] s3_scaled;
   logic [VOTE_W+2:0] s3_size;
   logic [VOTE_W+2:0] s3_seven;
+  logic signed [SUM_W-1:0] s3_reach;
+  logic signed [SUM_W-1:0] s3_origin;
+  logic signed [SUM_W-1:0] s3_base;
   logic s3_full;
   logic s3_high;
   logic s3_low;
@@ -430,6 +435,19 @@ module gly_trk_pi
   assign s3_size = (VOTE_W + 3)'(s2_magnitude) << 3;
   assign s3_seven = ((VOTE_W + 3)'(s2_total) << 3) - (VOTE_W + 3)'(s2_total);
 
+  // A saturated collection of a settle pass puts the centre at least two
+  // steps from its code, the drift of a round on the grant grid. A detector
+  // of a smaller range could not follow that drift while the rate is learned.
+  assign s3_reach = (det_gain < SETTLE_REACH) ? SUM_W'(SETTLE_REACH - det_gain) <<< 12 : '0;
+
+  always_comb begin
+    s3_origin = SUM_W'(s2_code) <<< FRAC_W;
+    if (mode_settle && (s3_size >= s3_seven)) begin
+      if (s2_diff[VOTE_W-1]) s3_origin = s3_origin - s3_reach;
+      else s3_origin = s3_origin + s3_reach;
+    end
+  end
+
   // rate advance, age of the votes and detector scale
   always_ff @(posedge clk) begin
     if (s2_valid) begin
@@ -442,6 +460,7 @@ module gly_trk_pi
       s3_full <= s2_full && !mode_init;
       s3_high <= (s3_size >= s3_seven) && !s2_diff[VOTE_W-1];
       s3_low <= (s3_size >= s3_seven) && s2_diff[VOTE_W-1];
+      s3_base <= s3_origin;
       s3_code <= s2_code;
     end
   end
@@ -451,8 +470,8 @@ module gly_trk_pi
     if (s3_valid) begin
       s4_meta <= s3_meta;
       s4_predicted <= SUM_W'(s3_phase) + SUM_W'(s3_advance >>> RATE_FRAC_W);
-      s4_measured <= (SUM_W'(s3_code) <<< FRAC_W) +
-          SUM_W'((MEAS_W'(s3_scaled) <<< 12) >>> votes) + SUM_W'(s3_aged >>> RATE_FRAC_W);
+      s4_measured <= s3_base + SUM_W'((MEAS_W'(s3_scaled) <<< 12) >>> votes) +
+          SUM_W'(s3_aged >>> RATE_FRAC_W);
       s4_sum <= s3_sum;
       s4_full <= s3_full;
       s4_high <= s3_high;

@@ -10,6 +10,15 @@ TICK = 16
 BURSTS = 0.04
 QUIET = 48000
 
+# a settle round reads for ROUND clocks after its window, and a prompt window
+# comes PROMPT clocks after the pass
+ROUND = 600
+PROMPT = 200
+
+# a saturated collection of a settle round puts the centre at least this many
+# steps from its code, the drift of one round on the grant grid
+SETTLE_REACH = 2.0
+
 
 def run(args, rng, phase, sign):
     """Lanes of one build under a ramp that starts phase clocks after a grant."""
@@ -102,14 +111,21 @@ def run(args, rng, phase, sign):
     return worst, terms
 
 
-def settle(args, rng, ramp, round_clocks, rounds, start_offset, start_rate):
+def settle(args, rng, ramp, grants, rounds, start_offset, start_rate):
     """Settle rounds under a ramp, each round applied in full at its window.
 
     Each phase starts at its code. A program's settle starts with the rate at
     0, a restart with the rate of tracking before the stop, and its codes
     start ahead of the centre by the lead they had at the stop, less the drift
-    during the stop. The rounds that hold the rate take no lead and the next
-    one starts the rate from 0. Windows are prompt or on the grant grid.
+    during the stop. A round reads for ROUND clocks after its window and then
+    runs its pass. Its window comes right after the pass with prompt grants,
+    or at the next slot of the grant grid. The rounds that hold the rate
+    leave it unchanged and the next one starts it from 0. A round leads its
+    targets by the clocks since the previous pass, at most the tracking lead,
+    while it holds the rate, and by the tracking lead after that,
+    and a saturated collection takes the centre at least SETTLE_REACH steps
+    from its code. One pass with the tracking lead and no measurement follows the
+    rounds.
     """
     groups = args.groups
     lanes = groups * args.group_bits
@@ -118,40 +134,47 @@ def settle(args, rng, ramp, round_clocks, rounds, start_offset, start_rate):
     dir_min = args.dir_min / 16.0
     draws = (1 << args.votes) // 8
     hold = rounds // 4
+    tracking_lead = float(args.lead + args.interval // 2)
+
+    def targets(phase_est, ahead):
+        value = phase_est + ahead
+        return np.where(ahead >= dir_min, np.ceil(value),
+                        np.where(ahead <= -dir_min, np.floor(value), np.floor(value + 0.5)))
 
     rate = np.full(groups, start_rate)
     code = np.floor(start_offset + rng.uniform(0.0, 1.0, lanes))
     phase_est = code.copy()
-    t = 0.0
+    window = 0.0
     last_pass = 0.0
-    lead = 0.0
     for k in range(rounds):
-        # one collection per lane from the reads of the round
-        t += round_clocks
-        middle = t - round_clocks / 2
+        # one collection per lane from the reads after the window
+        t = window + ROUND
+        middle = window + ROUND / 2
         jitter = rng.uniform(-args.jitter, args.jitter, (draws, lanes))
         share = np.where(ramp * middle - code + jitter > 0, 1.0, -1.0).mean(axis=0)
         if k == hold:
             rate[:] = 0.0
-        predicted = phase_est + rate[group_of] * (t - last_pass)
+        dt = t - last_pass
+        predicted = phase_est + rate[group_of] * dt
         last_pass = t
         innovation = code + share * gain - predicted + rate[group_of] * (t - middle)
         if args.one_sided:
             saturated = np.abs(share) >= 7.0 / 8.0
+            innovation = innovation + np.where(saturated, np.sign(share) * max(0.0, SETTLE_REACH - gain), 0.0)
             innovation = np.where(saturated & (share > 0), np.maximum(innovation, 0.0), innovation)
             innovation = np.where(saturated & (share < 0), np.minimum(innovation, 0.0), innovation)
         phase_est = predicted + innovation * 2.0 ** -args.kp_shift
         if k >= hold:
             total = np.bincount(group_of, weights=innovation, minlength=groups)
             rate = rate + total / args.group_bits * 2.0 ** -(args.kr_shift + 8)
-        lead = 0.0 if k < hold else float(args.lead + args.interval // 2)
-        ahead = rate[group_of] * lead
-        value = phase_est + ahead
-        code = np.where(ahead >= dir_min, np.ceil(value),
-                        np.where(ahead <= -dir_min, np.floor(value), np.floor(value + 0.5)))
-        if round_clocks >= GRID:
-            t = (t // GRID + 1) * GRID
-    offset = code - ramp * (last_pass + lead)
+        code = targets(phase_est, rate[group_of] * (min(dt, tracking_lead) if k < hold else tracking_lead))
+        window = (t // grants + 1) * grants if grants else t + PROMPT
+
+    # the pass after the rounds, applied at the last window
+    t = window + ROUND
+    phase_est = phase_est + rate[group_of] * (t - last_pass)
+    code = targets(phase_est, rate[group_of] * tracking_lead)
+    offset = code - ramp * (t + tracking_lead)
     return offset, rate / RAMP
 
 
@@ -165,7 +188,8 @@ def main():
     parser.add_argument("--dir-min", type=int, default=4)
     parser.add_argument("--jitter", type=float, default=3.0)
     parser.add_argument("--two-sided", dest="one_sided", action="store_false",
-                        help="saturated collections keep innovations of either sign")
+                        help="saturated collections are taken at face value with innovations "
+                        "of either sign")
     parser.add_argument("--lead", type=int, default=8000)
     parser.add_argument("--groups", type=int, default=20)
     parser.add_argument("--group-bits", type=int, default=4)
@@ -185,18 +209,20 @@ def main():
         # that they had under the ramp at the stop, less the drift of the stop,
         # and its rate is the ramp's.
         stopped = RAMP * args.stop
-        cases = [("settle under the ramp", RAMP, 600, 40, 4.0, 0.0),
-                 ("settle under the ramp", RAMP, 600, 80, 4.0, 0.0),
-                 ("settle under the ramp", RAMP, 600, 16, 0.0, 0.0),
-                 ("restart, drift stopped", 0.0, 600, 16, 2.0, RAMP),
+        cases = [("settle under the ramp", RAMP, 0, 16, 4.0, 0.0),
+                 ("settle under the ramp", RAMP, GRID, 16, 4.0, 0.0),
+                 ("settle under the ramp", RAMP, 0, 16, 0.0, 0.0),
+                 ("settle under the ramp", RAMP, GRID, 16, 0.0, 0.0),
+                 ("restart, drift stopped", 0.0, 0, 16, 2.0, RAMP),
                  ("restart, drift stopped", 0.0, GRID, 16, 2.0, RAMP),
-                 ("restart under the ramp", RAMP, 600, 16, 2.0, RAMP),
+                 ("restart under the ramp", RAMP, 0, 16, 2.0, RAMP),
                  ("restart under the ramp", RAMP, GRID, 16, 2.0, RAMP),
-                 ("restart under the ramp", RAMP, 600, 16, 2.0 - stopped, RAMP),
+                 ("restart under the ramp", RAMP, 0, 16, 2.0 - stopped, RAMP),
                  ("restart under the ramp", RAMP, GRID, 16, 2.0 - stopped, RAMP)]
-        for name, ramp, round_clocks, rounds, start_offset, start_rate in cases:
-            offset, rate = settle(args, rng, ramp, round_clocks, rounds, start_offset, start_rate)
-            print(f"{name}, {rounds} rounds of {round_clocks} clocks from {start_offset:+.1f} steps: "
+        for name, ramp, grants, rounds, start_offset, start_rate in cases:
+            offset, rate = settle(args, rng, ramp, grants, rounds, start_offset, start_rate)
+            windows = f"grants every {grants}" if grants else "prompt grants"
+            print(f"{name}, {rounds} rounds, {windows}, from {start_offset:+.1f} steps: "
                   f"codes {offset.mean():+.2f} ({offset.min():+.2f} to {offset.max():+.2f}) "
                   f"from the centre at the lead, rate {rate.mean():.2f} of the ramp")
         return

@@ -18,6 +18,10 @@ SURE_RATE = 1 << 8
 RATE_LIMIT = (1 << 19) - 1
 DT_LIMIT = 65535
 
+# program: clocks from the baseline, where the ramp starts, to the first settle
+# measurement, sixteen rounds on the grid
+SETTLE_START = 128000
+
 # restart: clocks of tracking before the stop, clocks from the stop to the
 # first settle measurement, the delay of a prompt grant and the interval of
 # settle windows under prompt grants
@@ -52,27 +56,37 @@ class Loop:
         self.rng = rng
         self.hold = False
         self.relearn = False
+        self.lead_on = False
 
     def restart(self):
-        """A restart clears the rate, its first count only sets Y, and the next
-        count takes its least shift from LEAD."""
+        """A restart clears the rate and its first count only sets Y."""
         self.v = 0
         self.hold = True
-        self.relearn = True
 
-    def measure(self, start, drift, lead=LEAD):
+    def measure(self, start, drift, settle_lead=None):
+        """A count in tracking, or in settle with the window interval as its
+        lead. The count after one without a rate takes its least shift from
+        LEAD, and settle leads once such a count or a tracking count has
+        followed the baseline."""
         count = BASE + math.floor(COUNTS_PER_STEP * drift(start + RUN_MIDDLE) + 0.5)
         if self.noise:
             count += self.rng.randint(-self.noise, self.noise)
         end = start + MEASURE_END
         dt = min(DT_LIMIT, end - self.last_end)
-        if dt < DT_LIMIT and not self.hold:
+        hold = self.hold or dt >= DT_LIMIT
+        if settle_lead is None:
+            lead = LEAD
+        else:
+            lead = min(LEAD, settle_lead) if self.lead_on else 0
+        if not hold:
             # a gap longer than 2^KI_SHIFT takes the power of two at or above it
             least = (LEAD - 1).bit_length() if self.relearn else KI_SHIFT
             shift = max(least, (dt - 1).bit_length())
-            self.relearn = False
             innovation = (count - self.y) * (1 << 20) - self.v * dt
             self.v = max(-RATE_LIMIT, min(RATE_LIMIT, self.v + (innovation >> shift)))
+        self.relearn = hold
+        if hold or settle_lead is None:
+            self.lead_on = True
         self.hold = False
         self.y = count
         self.last_end = end
@@ -124,21 +138,29 @@ def ramp_in_tracking(noise, seed, ramp_start, offset, sign):
     return track(loop, drift, drift, 0, 0, 100000, GRID, rng, ramp_start, sign)
 
 
-def ramp_through_settle(noise, seed, grid_phase, offset, sign):
+def ramp_through_settle(noise, seed, grid_phase, offset, sign, prompt):
     rng = random.Random(seed)
 
     def drift(t):
-        return sign * RAMP * (t + 100000) + offset
+        return sign * RAMP * (t + SETTLE_START) + offset
 
     def reference(t):
-        return drift(t) - drift(-100000)
+        return drift(t) - drift(-SETTLE_START)
 
-    loop = Loop(BASE + math.floor(COUNTS_PER_STEP * drift(-100000) + 0.5), -100000, noise, rng)
-    code, end, _ = loop.measure(0, drift, 0)
-    code, end, _ = loop.measure(end + 600, drift, 0)
-    start = end + 300
-    return track(loop, drift, reference, start, code, start + 100000, start + grid_phase, rng, start,
-                 sign)
+    def grant(t):
+        if prompt:
+            return t + PROMPT_GRANT
+        return t + (grid_phase - t) % GRID + rng.randint(0, GRANT_DELAY)
+
+    # the baseline just before the ramp, then the two settle measurements, each
+    # applied in full at the next grant
+    loop = Loop(BASE + math.floor(COUNTS_PER_STEP * drift(-SETTLE_START) + 0.5), -SETTLE_START,
+                noise, rng)
+    start = grant(0) + PROMPT_GRANT
+    for _ in range(2):
+        code, end, _ = loop.measure(start, drift, PROMPT_ROUND if prompt else GRID)
+        start = grant(end) + PROMPT_GRANT
+    return track(loop, drift, reference, start, code, start + 100000, grid_phase, rng, start, sign)
 
 
 def restart_under_ramp(noise, seed, grid_phase, offset, sign, prompt):
@@ -160,11 +182,10 @@ def restart_under_ramp(noise, seed, grid_phase, offset, sign, prompt):
     loop = Loop(BASE + math.floor(COUNTS_PER_STEP * drift(-TRACKED) + 0.5), -TRACKED, noise, rng)
     for start in range(-TRACKED, 0, PERIOD):
         loop.measure(start, drift)
-    lead = min(LEAD, PROMPT_ROUND if prompt else GRID)
     start = grant(SETTLE_ROUNDS) + PROMPT_GRANT
     loop.restart()
     for _ in range(2):
-        code, end, _ = loop.measure(start, drift, lead)
+        code, end, _ = loop.measure(start, drift, PROMPT_ROUND if prompt else GRID)
         start = grant(end) + PROMPT_GRANT
     return track(loop, drift, reference, start, code, start + 60000, grid_phase, rng, start, sign)
 
@@ -200,8 +221,9 @@ def sweep(case, noise):
             for sign in (1, -1):
                 if case == "tracking":
                     error, first = ramp_in_tracking(noise, phase, 20000 + phase, eighth / 8.0, sign)
-                elif case == "settle":
-                    error, first = ramp_through_settle(noise, phase, phase, eighth / 8.0, sign)
+                elif case.startswith("settle"):
+                    error, first = ramp_through_settle(noise, phase, phase, eighth / 8.0, sign,
+                                                       case == "settle, prompt grants")
                 elif case == "restart after the drift stopped":
                     error, first = restart_after_still(noise, phase, phase, eighth / 8.0, sign)
                 else:
@@ -220,8 +242,8 @@ def main():
     parser = argparse.ArgumentParser(description="write loop under the tracking ramp")
     parser.add_argument("--noise", type=int, default=0, help="oscillator count noise, +-counts")
     args = parser.parse_args()
-    for case in ("tracking", "settle", "restart", "restart, prompt grants",
-                 "restart after the drift stopped"):
+    for case in ("tracking", "settle", "settle, prompt grants", "restart",
+                 "restart, prompt grants", "restart after the drift stopped"):
         worst, lead, lag = sweep(case, args.noise)
         if lead is None:
             print(f"ramp {case}: worst write error {worst:.2f} steps, no window moved a code by two")

@@ -4,6 +4,7 @@
   localparam int RESTART_TRACK_CLOCKS = 40_000;
   localparam int RESTART_SHORT_CLOCKS = 24_000;
   localparam int RESTART_SETTLE_READS = 192;
+  localparam real RESTART_SETTLE_SHIFT = 3.0;
   localparam int RESTART_TRIES = 8;
   localparam int RESTART_CLEANUP_BOUND = 4096 + 64;
   localparam bit [31:0] RESTART_TRK_BITS = 32'h0000_000F;
@@ -319,6 +320,12 @@
     if (word[2]) tb_error($sformatf("%s: STATUS.DIRTY still set after the next window", what));
   endtask
 
+  // The read centres move a few steps once the settle reads are in, so that a
+  // later round still has codes to move when the loop has already converged.
+  function automatic void restart_settle_shift();
+    chan.drift_base_rd += RESTART_SETTLE_SHIFT;
+  endfunction
+
   // ABORT a few rounds into settle, then the documented outcome. Grants are
   // withheld from then on, so the ABORT meets a settle request with its codes
   // pending.
@@ -332,6 +339,7 @@
     from = cycle;
     while (restart_settle_reads < RESTART_SETTLE_READS && cycle - from < longint'(RESTART_LIMIT))
       @(posedge clk);
+    restart_settle_shift();
     ctrl.withhold_grant = 1;
     while (!(phyupd_req && !phyupd_ack) && dut.evt.busy && cycle - from < longint'(RESTART_LIMIT))
       @(posedge clk);
@@ -525,6 +533,7 @@
     bit [31:0] word;
     bit err;
     bit landed;
+    bit shifted;
     int aborts;
     int reads;
 
@@ -537,9 +546,14 @@
     last_read = 0;
 
     // settle reads or a settle window, then the write at once
+    shifted = !in_window;
     forever begin
       @(posedge clk);
       if (cycle - from > longint'(RESTART_LIMIT) || !dut.evt.busy) break;
+      if (!shifted && restart_settle_reads >= reads) begin
+        restart_settle_shift();
+        shifted = 1;
+      end
       if (cmd_valid && cmd_ready && restart_pattern_read()) last_read = cycle;
       if (in_window && restart_settle_reads >= reads && phyupd_req && phyupd_ack &&
           phyupd_type == 2'd0)

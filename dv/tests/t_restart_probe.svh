@@ -10,8 +10,10 @@
   localparam real PROBE_WRITE_REST = 1.0;
 
   // While settle holds the rate, a round moves a phase by at most half of the
-  // detector's range plus half a step, and every target is applied in full.
+  // detector's range plus half a step beside the kept rate's advance, and
+  // every target is applied in full.
   localparam int PROBE_HELD_MOVE = 2;
+  localparam int PROBE_PROMPT_ROUND = 2000;
 
   // Drift of one case, rates in units of the tracking ramp. The stop rates
   // start at the clear of TRK_EN and run for moving clocks, or on through the
@@ -135,6 +137,7 @@
   int restart_probe_held_worst = 0;
   int restart_probe_held_misses = 0;
   int restart_probe_held_round = 0;
+  int restart_probe_held_limit = PROBE_HELD_MOVE;
   int restart_probe_open_codes[2][RANKS][LANES];
   longint unsigned restart_probe_count_prev[RANKS];
   longint unsigned restart_probe_count_last[RANKS];
@@ -159,12 +162,13 @@
         for (int l = 0; l < LANES; l++) begin
           moved = restart_probe_code(k, r, l) - restart_probe_open_codes[k][r][l];
           if (abs_int(moved) > restart_probe_held_worst) restart_probe_held_worst = abs_int(moved);
-          if (abs_int(moved) <= PROBE_HELD_MOVE) continue;
+          if (abs_int(moved) <= restart_probe_held_limit) continue;
           restart_probe_held_misses++;
           if (restart_probe_held_misses <= 8)
             tb_error($sformatf("%s: rank %0d lane %0d %s code moved from %0d to %0d in the settle window of round %0d, which holds the rate, limit %0d",
                                restart_probe_what, r, l, lag_kind(k), restart_probe_open_codes[k][r][l],
-                               restart_probe_code(k, r, l), restart_probe_held_round, PROBE_HELD_MOVE));
+                               restart_probe_code(k, r, l), restart_probe_held_round,
+                               restart_probe_held_limit));
         end
       end
     end
@@ -312,6 +316,13 @@
     ver_read(REG_STATUS, word);
     stopping = word[1];
     if (restart_probe_settle_grants(name) == 0) restart_prompt_grants();
+
+    // The held rounds lead their read targets along the kept rate by the clocks
+    // between passes, so a window may also move a code by that rate's advance
+    // over one round.
+    restart_probe_held_limit = PROBE_HELD_MOVE +
+        $rtoi($ceil(((c.pre_rd < 0.0) ? -c.pre_rd : c.pre_rd) * TRACK_RATE *
+                    real'(max_int(restart_probe_settle_grants(name), PROBE_PROMPT_ROUND))));
     for (int r = 0; r < RANKS; r++) restart_probe_count_first[r] = 0;
     restart_probe_settle_reads = 0;
     restart_probe_held_windows = 0;
@@ -402,5 +413,5 @@
                          restart_probe_settle_grants(name), restart_probe_track_grants(name), PROBE_EYE_MIN,
                          PROBE_EYE_MAX, restart_probe_recover_clocks(restart_probe_track_grants(name)), summary,
                          total_over, hold_eye_read_worst, hold_eye_write_worst, hold_eye_misses,
-                         hold_eye_lanes, restart_probe_held_misses, PROBE_HELD_MOVE, track_age_text());
+                         hold_eye_lanes, restart_probe_held_misses, restart_probe_held_limit, track_age_text());
   endtask

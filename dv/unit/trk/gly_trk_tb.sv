@@ -180,10 +180,14 @@ module gly_trk_tb
   int osc_last[RANKS][GROUPS];
   longint osc_rate_ref[RANKS][GROUPS];
   longint osc_end[RANKS];
-  bit osc_tracked[RANKS];
+  bit osc_lead_on[RANKS];
   bit osc_restarted[RANKS];
   bit osc_relearn[RANKS];
   int settle_lead_writes;
+  bit window_waiting;
+  bit busy_seen;
+  longint window_end;
+  int window_interval;
   int expected_rejects;
   longint last_rd_write[RANKS][GROUPS];
   longint oldest_target;
@@ -381,6 +385,7 @@ module gly_trk_tb
     int count;
     longint sum;
     longint forward;
+    longint lead;
     longint new_phase[MAX_BITS];
     expected.rank  = rank;
     expected.group = group;
@@ -434,7 +439,8 @@ module gly_trk_tb
       predicted = ref_phase[rank][l] + floor_shift(ref_rate[rank][group] * longint'(pass_dt), 8);
       innovation = full ? pi_innovation(predicted, ref_rate[rank][group], snap_diff[b],
                                         snap_total[b], active_rd[rank][l], age,
-                                        int'(cfg.trk_det_gain), collection_votes()) : 0;
+                                        int'(cfg.trk_det_gain), collection_votes(),
+                                        settle_pass) : 0;
       new_phase[b] = limit(predicted + floor_shift(innovation, int'(cfg.trk_kp_shift)),
                            (64'sd1 << (CODE_W + 17)) - 1);
       if (settle_pass) ref_sum[rank][l] = sum_clear ? innovation : ref_sum[rank][l] + innovation;
@@ -462,9 +468,11 @@ module gly_trk_tb
       ref_rate[rank][group] = limit(ref_rate[rank][group] +
                                     floor_shift(sum * reciprocal(count), int'(cfg.trk_kr_shift) + 8),
                                     RATE_LIMIT);
-    // rounds that hold the rate take no lead
-    if (settle_pass && (ref_rounds - 1 < round_limit() / 4)) forward = 0;
-    else forward = floor_shift(ref_rate[rank][group] * read_lead(), 8);
+    // a settle round that holds the rates leads by no more than the clocks
+    // since the last pass
+    lead = read_lead();
+    if (settle_pass && (ref_rounds - 1 < round_limit() / 4) && (pass_dt < lead)) lead = pass_dt;
+    forward = floor_shift(ref_rate[rank][group] * lead, 8);
     if (!dut.u_pi.mode_init) begin
       for (int b = 0; b < GROUP_BITS; b++)
         expected.value[b] = pi_target(new_phase[b], forward, int'(cfg.trk_dir_min));
@@ -514,8 +522,15 @@ module gly_trk_tb
     osc_end[rank] = cycle;
     restarted = osc_restarted[rank];
     osc_restarted[rank] = 1'b0;
-    lead = (settle_mode && !osc_tracked[rank]) ? 0 : int'(cfg.trk_lead);
-    if (!settle_mode) osc_tracked[rank] = !baseline_run;
+    hold = (dt >= 65535) || restarted;
+
+    // settle leads by the last window interval once a tracking count or a count
+    // without a rate has followed the baseline
+    lead = int'(cfg.trk_lead);
+    if (settle_mode && !osc_lead_on[rank]) lead = 0;
+    else if (settle_mode && (window_interval < lead)) lead = window_interval;
+    if (baseline_run) osc_lead_on[rank] = 1'b0;
+    else if (!settle_mode || hold) osc_lead_on[rank] = 1'b1;
     if (baseline_run) begin
       osc_relearn[rank] = 1'b0;
       for (int g = 0; g < GROUPS; g++) begin
@@ -535,18 +550,16 @@ module gly_trk_tb
         break;
       end
     end
-    // settle takes the lead only on a rank measured in tracking since its baseline
     span_low = lead + int'(cfg.trk_osc_wait) / 2 + int'(cycle) - read_start - 2;
     span_high = span_low + 14;
-    hold = (dt >= 65535) || restarted;
 
-    // the count after a restart's first takes the lead's power of two as the least shift
+    // the count after one without a rate takes the lead's power of two as the least shift
     shift = int'(cfg.trk_ki_shift);
     if (osc_relearn[rank] && !hold) begin
       shift = 0;
       while (int'(cfg.trk_lead) > (1 << shift)) shift++;
     end
-    if (!hold) osc_relearn[rank] = 1'b0;
+    osc_relearn[rank] = hold;
 
     // the gaps that the unit may have counted, both sides of a change of the gain shift
     gaps = '{dt - 6, dt + 6};
@@ -780,6 +793,15 @@ module gly_trk_tb
 
       if (settle_mode && !ctl.busy && (job.valid || shw.valid))
         fail("request while the unit waits for a training window");
+
+      // a wait of settle for its window ends a clock before busy rises again or done is seen
+      if (settle_mode && busy_seen && !ctl.busy) window_waiting = 1'b1;
+      if (window_waiting && (ctl.busy || ctl.settle_done)) begin
+        window_interval = (cycle - window_end > 65535) ? 65535 : int'(cycle - window_end);
+        window_end = cycle;
+        window_waiting = 1'b0;
+      end
+      busy_seen = ctl.busy;
 
       if (job.stop) stop_seen = 1'b1;
       if (evt.ev_osc_reject) rejects_seen++;
@@ -1102,9 +1124,13 @@ module gly_trk_tb
     rejects_seen = 0;
     oldest_target = 0;
     settle_lead_writes = 0;
+    window_waiting = 1'b0;
+    busy_seen = 1'b0;
+    window_end = 0;
+    window_interval = 0;
     for (int r = 0; r < RANKS; r++) begin
       baseline_known[r] = 1'b0;
-      osc_tracked[r] = 1'b0;
+      osc_lead_on[r] = 1'b0;
       osc_restarted[r] = 1'b0;
       osc_relearn[r] = 1'b0;
       osc_end[r] = 0;
@@ -1463,12 +1489,14 @@ module gly_trk_tb
     end_test(name);
   endtask
 
-  // Settle under a read ramp. Tracking starts at hand-off, so the hand-off codes
-  // must lie within the tracking target of the centre that their last pass
-  // aimed at (LEAD clocks after it), and within a step of it on average. Tracking then runs
-  // on for six grant periods and its worst error is printed, the tracking target
-  // over a run being checked by the top-level tests.
-  task automatic test_settle_ramp(int jitter_steps);
+  // Settle under a read ramp that starts with it. Tracking starts at hand-off,
+  // so the hand-off codes must lie within the tracking target of the centre
+  // that their last pass aimed at (LEAD clocks after it), and within a step of
+  // it on average. Tracking then runs on for six grant periods. With settle
+  // windows on the grant grid its worst error is held to the limit of a
+  // restart under a running ramp. Prompt settle windows apply the tracking
+  // lead a grant interval early, so there the error is only printed.
+  task automatic test_settle_ramp(string name, int jitter_steps, bit grid);
     bit ok;
     int rounds;
     real offset_mean;
@@ -1477,22 +1505,33 @@ module gly_trk_tb
     real worst;
     longint worst_at;
     longint handoff_cycle;
-    start_test($sformatf("settle_ramp_%0d", jitter_steps));
+    start_test(name);
     jitter = jitter_steps;
     cfg.trk_det_gain = 8'(16 * jitter_steps);
     traffic_pct = 4 * RANKS;
     cfg.n_reads = 6'd4;
     cfg.trk_lead = 16'd8000;
     cfg.trk_interval = 16'd1024;
-    // A one-step channel reads a code led past the detector's range as
-    // saturated, so settle learns the rate from fewer lanes and is given
-    // twice the rounds.
-    cfg.settle_rounds = 8'((jitter_steps < 3) ? 80 : 40);
-    place_read_codes(4);
+    // Prompt rounds learn the rate slowly. After 40 of them the hand-off codes
+    // of the small configuration lie about a step behind on average, so the
+    // prompt cases are given 80.
+    cfg.settle_rounds = 8'(grid ? 16 : 80);
+    // A settle on the grant grid lasts about 34 steps of the ramp, and six
+    // grant periods of tracking follow, so its ramp starts from a quarter of
+    // the code range.
+    if (grid) begin
+      for (int r = 0; r < RANKS; r++) begin
+        for (int l = 0; l < LANES; l++)
+          centre[r][l] = real'(CENTRE / 2 + rng.range(-12, 12)) + real'(rng.range(1, 99)) / 100.0;
+      end
+    end
+    place_read_codes(grid ? 2 : 4);
     drift_start = cycle;
     rd_rate = 1.0 / 4000.0;
     tick(10);
+    training_period = grid ? 8000 : 0;
     run_settle(400000, ok, rounds);
+    training_period = 0;
     if (!ok) fail($sformatf("settle under the ramp not settled after %0d rounds", rounds));
     offset_mean = 0.0;
     offset_low  = 100.0;
@@ -1522,7 +1561,7 @@ module gly_trk_tb
 
     // tracking from the hand-off codes, the first grant a window period on
     win_period = 8000;
-    next_window = cycle + 8000;
+    next_window = grid ? next_grant(8000, 1'b1) : cycle + 8000;
     ctl.track = 1'b1;
     worst = 0.0;
     for (int t = 0; t < 48000; t += 50) begin
@@ -1538,7 +1577,9 @@ module gly_trk_tb
     stop_tracking();
     $display("   worst read error %0.2f steps while tracking, %0d clocks after hand-off", worst,
              worst_at - handoff_cycle);
-    end_test($sformatf("settle_ramp_%0d", jitter_steps));
+    if (grid && (worst > 3.5))
+      fail($sformatf("read error %0.2f steps while tracking exceeds 3.5", worst));
+    end_test(name);
   endtask
 
   task automatic test_settle_abort();
@@ -1837,16 +1878,17 @@ module gly_trk_tb
     return cycle + longint'(rng.range(50, grant_period));
   endfunction
 
-  // A restart after a stop. The ramp runs from the hand-off of a program's
-  // settle to the stop, and then either stops with tracking or runs on
-  // through the stop and after it. The restart's settle must hand over codes
+  // A restart after a stop, on a channel of one or three steps of jitter. The
+  // ramp runs from the hand-off of a program's settle to the stop, and then
+  // either stops with tracking or runs on through the stop and after it. The restart's settle must hand over codes
   // that tracking keeps within three steps of their centres and inside their
   // eyes. Tracking grants come every 1,000 clocks or on the 8,000-clock grid,
   // and the restart's settle windows are prompt or on the same grid. Under a
   // running ramp the read limit is the worst error of the read loop's budget,
   // 3.5 steps, because the loop misses three steps on a few lanes whatever the
   // start. Write codes are held to three steps in every case.
-  task automatic test_restart(string name, bit running, int grant_period, bit settle_grid);
+  task automatic test_restart(string name, bit running, int grant_period, bit settle_grid,
+                              int jitter_steps);
     bit ok;
     int rounds;
     int stopped;
@@ -1859,7 +1901,8 @@ module gly_trk_tb
     real read_limit;
     start_test(name);
     read_limit = running ? 3.5 : 3.0;
-    jitter = 3;
+    jitter = jitter_steps;
+    cfg.trk_det_gain = 8'(16 * jitter_steps);
     traffic_pct = 4 * RANKS;
     cfg.trk_interval = 16'd1024;
     cfg.trk_lead = 16'd8000;
@@ -1950,6 +1993,76 @@ module gly_trk_tb
     end_test(name);
   endtask
 
+  // A program's settle under a write ramp that starts with it, with windows on the
+  // 8,000-clock grid. Each rank's first settle count comes over 65,535 clocks
+  // after its baseline and gives no rate, so the second one learns the rate for
+  // the hand-off target, which is led to the next window. Tracking on the same
+  // grid must then hold every write code within three steps from its first
+  // window on.
+  task automatic test_settle_write_grid();
+    bit ok;
+    int rounds;
+    longint first_window;
+    real write_worst;
+    int write_lane;
+    start_test("settle_write_grid");
+    jitter = 3;
+    traffic_pct = 4 * RANKS;
+    cfg.trk_interval = 16'd1024;
+    cfg.trk_lead = 16'd8000;
+    cfg.trk_osc_period = 16'd2000;
+    cfg.trk_osc_wait = 16'd200;
+
+    // settle and tracking take about 45 steps of the ramp
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        active_wr[r][l] = CENTRE / 2 + rng.range(-12, 12);
+        shadow_wr[r][l] = active_wr[r][l];
+      end
+      pulse_baseline(r);
+    end
+    place_read_codes(2);
+    tick(70000);
+
+    drift_start = cycle;
+    wr_rate = 1.0 / 4000.0;
+    training_period = 8000;
+    run_settle(400000, ok, rounds);
+    training_period = 0;
+    if (!ok) fail("settle under the write ramp not settled");
+    if (settle_lead_writes == 0) fail("no settle write target took the lead");
+
+    win_period = 8000;
+    next_window = next_grant(8000, 1'b1);
+    first_window = next_window;
+    ctl.track = 1'b1;
+    while (cycle <= first_window) tick();
+    write_worst = 0.0;
+    write_lane  = 0;
+    for (int t = 0; t < 48000; t += 50) begin
+      tick(50);
+      for (int r = 0; r < RANKS; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          real error;
+          error = real'(active_wr[r][l]) - real'(baseline_code[r][l]) - wr_drift();
+          if (error < 0.0) error = -error;
+          if (error > write_worst) begin
+            write_worst = error;
+            write_lane  = r * LANES + l;
+          end
+        end
+      end
+    end
+    stop_tracking();
+    expect_wr.delete();
+    $display(
+        "   %0d settle write targets moved by the lead, worst write error %0.2f (rank %0d lane %0d)",
+        settle_lead_writes, write_worst, write_lane / LANES, write_lane % LANES);
+    if (write_worst > 3.0)
+      fail($sformatf("write error %0.2f steps after the hand-off exceeds 3", write_worst));
+    end_test("settle_write_grid");
+  endtask
+
   // a count far from the baseline is dropped and reported, the other groups go on
   task automatic test_osc_reject();
     int bad_group;
@@ -2006,13 +2119,22 @@ module gly_trk_tb
     if (only == "" || only == "track_stop") test_track_stop();
     if (only == "" || only == "restart_write") test_restart_write();
     if (only == "" || only == "settle_ramp") begin
-      test_settle_ramp(1);
-      test_settle_ramp(3);
+      test_settle_ramp("settle_ramp_1", 1, 1'b0);
+      test_settle_ramp("settle_ramp_3", 3, 1'b0);
     end
-    if (only == "" || only == "restart_still") test_restart("restart_still", 1'b0, 1000, 1'b0);
-    if (only == "" || only == "restart_ramp") test_restart("restart_ramp", 1'b1, 8000, 1'b0);
+    if (only == "" || only == "settle_ramp_grid") begin
+      test_settle_ramp("settle_ramp_grid_1", 1, 1'b1);
+      test_settle_ramp("settle_ramp_grid_3", 3, 1'b1);
+    end
+    if (only == "" || only == "restart_still") test_restart("restart_still", 1'b0, 1000, 1'b0, 3);
+    if (only == "" || only == "restart_ramp") test_restart("restart_ramp", 1'b1, 8000, 1'b0, 3);
     if (only == "" || only == "restart_ramp_grid")
-      test_restart("restart_ramp_grid", 1'b1, 8000, 1'b1);
+      test_restart("restart_ramp_grid", 1'b1, 8000, 1'b1, 3);
+    if (only == "" || only == "restart_ramp_grid_1")
+      test_restart("restart_ramp_grid_1", 1'b1, 8000, 1'b1, 1);
+    if (only == "" || only == "restart_still_grid_1")
+      test_restart("restart_still_grid_1", 1'b0, 8000, 1'b1, 1);
+    if (only == "" || only == "settle_write_grid") test_settle_write_grid();
 
     $display("trk: %0d passed, %0d failed", passed, failed);
     $finish;

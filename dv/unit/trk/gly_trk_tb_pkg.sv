@@ -70,15 +70,18 @@ package gly_trk_tb_pkg;
     return value;
   endfunction
 
-  // read loop, written from the specification: innovation of one lane
+  // read loop, written from the specification: innovation of one lane, where
+  // a settle pass takes a saturated centre at least two steps from the code
   function automatic longint pi_innovation(longint predicted, longint rate, int diff, int total,
-                                           int active, int age, int gain, int votes);
+                                           int active, int age, int gain, int votes, bit settle);
     longint measured;
     longint innovation;
     bit saturated;
-    measured = longint'(active) * ONE + floor_shift(longint'(diff) * longint'(gain) * 4096, votes);
-    innovation = measured - predicted + floor_shift(rate * longint'(age), 8);
     saturated = 8 * ((diff < 0) ? -diff : diff) >= 7 * total;
+    measured = longint'(active) * ONE + floor_shift(longint'(diff) * longint'(gain) * 4096, votes);
+    if (settle && saturated && (gain < 32))
+      measured += ((diff < 0) ? -1 : 1) * longint'(32 - gain) * 4096;
+    innovation = measured - predicted + floor_shift(rate * longint'(age), 8);
     if (saturated && (diff > 0) && (innovation < 0)) return 0;
     if (saturated && (diff < 0) && (innovation > 0)) return 0;
     return innovation;
