@@ -124,8 +124,14 @@ four_groups_T := -GRANKS=2 -GGROUPS=4 -GGROUP_BITS=4 -GFINE_W=6
 eight_bits_T := -GRANKS=2 -GGROUPS=4 -GGROUP_BITS=8 -GFINE_W=6
 fine5_T := -GRANKS=2 -GGROUPS=4 -GGROUP_BITS=4 -GFINE_W=5
 fine7_T := -GRANKS=2 -GGROUPS=4 -GGROUP_BITS=4 -GFINE_W=7
-CORNER_TBS := $(foreach c,$(TRAIN_CORNERS),$(BUILD)/corner/$(c)/gly_tb)
-CORNER_TESTS := $(addprefix corner_,$(TRAIN_CORNERS))
+# The tracking corner runs the restart and settle ramp tests at the layout
+# size, and its build holds the class of its one test alone.
+RAMP_CORNERS := one_rank_ramp
+one_rank_ramp_T := $(small_G)
+CORNERS_BUILT := $(RAMP_CORNERS) $(TRAIN_CORNERS)
+CORNER_TBS := $(foreach c,$(CORNERS_BUILT),$(BUILD)/corner/$(c)/gly_tb)
+CORNER_TESTS := $(addprefix corner_,$(CORNERS_BUILT))
+corner_define = $(if $(filter $(1),$(RAMP_CORNERS)),GLY_RAMP_ONLY,GLY_TRAINING_ONLY)
 
 # Make coverage reads no corner run, so the corners build without coverage.
 # Their evaluation code is compiled at -O1 and their test processes at -O0.
@@ -135,7 +141,7 @@ CORNER_TESTS := $(addprefix corner_,$(TRAIN_CORNERS))
 $(CORNER_TBS): COV_FLAGS :=
 $(CORNER_TBS): CXX_OPT := OPT_FAST=-O1
 $(CORNER_TBS): $(BUILD)/corner/%/gly_tb: $(TB_SRC)
-	$(call build_tb,$@,+define+GLY_TRAINING_ONLY $($*_T))
+	$(call build_tb,$@,+define+$(call corner_define,$*) $($*_T))
 
 # the corner builds run side by side, two compile jobs each
 CORNER_PARALLEL := $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))

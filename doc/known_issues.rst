@@ -36,16 +36,16 @@ runs whose register writes differed by two.
   ``at its first full window`` and ``toward a target``. Each of the four
   ramps starts at the hand-off of a restart, 200, 2,000, 4,000 and 7,800
   clocks after a grant slot, so the loop meets it with a rate learned while
-  the drift was at rest. The worst read errors are 3.00, 3.44, 4.05 and
-  3.00 steps (15, 4, 66 and 0 lanes over). The lag at the first saturated
-  window freezes the read codes 1.01 to 2.06 steps behind the centre, over
-  the one step that the frozen-offset check allows. Two read codes of the
-  third ramp moved one step toward a target 3.05 steps away, for the reason
+  the drift was at rest. The worst read errors are 3.01, 3.45, 3.06 and
+  3.00 steps (13, 5, 88 and 0 lanes over). The lag at the first saturated
+  window freezes the read codes 1.01 to 1.46 steps behind the centre, over
+  the one step that the frozen-offset check allows. One read code of the
+  second ramp moved one step toward a target 3.45 steps away, for the reason
   given under ``track_ramp_late``.
 * ``track_ramp_handoff_mirror`` fails on ``read error``,
   ``at its first full window`` and ``toward a target``. The same ramps with
-  the directions swapped reach 3.00, 3.45, 3.05 and 2.99 steps (8, 6, 52 and
-  0 lanes over), with first-window offsets of 1.01 to 1.46 steps behind. In
+  the directions swapped reach 3.01, 3.44, 3.06 and 3.00 steps (8, 3, 78 and
+  15 lanes over), with first-window offsets of 1.01 to 1.46 steps behind. In
   this run no code moved short of a target, and in others one read code of
   the first ramp moved one step in a window whose centre, led by a grant
   interval, lay 3.00 steps away, where the test expects the full two. A code
@@ -80,6 +80,15 @@ runs whose register writes differed by two.
   against 504 per lane per 1,000 clocks), and whether its higher share is a
   weakness of the loop cannot be told from this check until its limit is
   mended.
+* ``track_restart_ramp_grid`` fails on ``read error``. On one of its six
+  channels (3001, grid slot 204 clocks after the hand-off) two read codes
+  of rank 0 reach 3.05 steps behind their centres after the restart's
+  hand-off, and the other five channels stay within 2.98 read and 1.98
+  write. The same channel's codes reach 3.06 steps behind before the stop,
+  under tracking alone, which is the tracking miss listed under "Missed
+  targets": a code that tracking moves two steps a window keeps the offset
+  that the first windows gave it, and on this channel the centres lie 0.05
+  step past a whole code.
 * ``track_restart_slow`` fails on ``read error`` and
   ``at its first full window`` before its stop. Under the ramp the worst read
   error before the stop is 3.50 steps (4 lanes of rank 1, 1.51 steps behind
@@ -240,14 +249,27 @@ Weaknesses
 * A code-window write can wait for one latency-step burst of the sequencer
   (one item per group) at the shadow port, which the refusal of the window
   while a step runs rules out in use.
-* Under a ramp that runs through settle, the write loop starts tracking with
-  a rate near zero, because the two settle counts of a rank are only a
-  training window apart. The first tracking window can then apply a write
-  target without lead. The loop arithmetic run by
-  ``scripts/write_loop_budget.py`` leaves a code up to 0.82 steps behind after
+* Under a ramp that runs through a program's settle with prompt grants, the
+  write loop starts tracking with about a tenth of the ramp's rate, because
+  the two settle counts of a rank are only a prompt window apart, and
+  tracking learns the rest. The loop arithmetic run by
+  ``scripts/write_loop_budget.py`` leaves a code up to 0.54 steps behind after
   the first window that moves it by two, with a phase error there of up to
-  0.45 steps, or 0.70 steps (over half a step) with oscillator noise of one
-  count. The worst write error in that run is 2.82 steps.
+  0.42 steps, or 0.68 steps with oscillator noise of one count. The worst
+  write error in that run is 2.53 steps, and 3.05 with that noise, over the
+  target by 0.05. The second count takes its least shift from ``LEAD``, which
+  doubles the rate error that one count of noise leaves against
+  ``KI_SHIFT`` 14. When tracking starts 300 clocks after the second count
+  instead of after its grant, the model gives 3.32 steps with noise, against
+  2.82 if that count took ``KI_SHIFT``. With settle windows on the
+  8,000-clock grid it gives 2.13 steps, and 2.88 with noise.
+* A rank whose first settle count comes less than 65,535 clocks after its
+  baseline learns its rate from the step since the baseline, and its settle
+  write targets take no lead. With the settle windows on the 8,000-clock
+  grid that needs fewer settle rounds than the specified 16 (about eight or
+  fewer for the rank trained last), and a ramp under way then leaves the
+  hand-off write codes up to about two steps behind, which tracking on the
+  grid does not recover. No test runs this case.
 * A restart of tracking through settle takes about 12,400 clocks when the
   controller grants at once.
 * ``track_fair`` bounds the wait of a pending group by every group that was
@@ -313,21 +335,17 @@ Weaknesses
   pointer's next-value nets, because synthesis duplicates the pointer and only
   the copy drives the head. A buffer placed between those nets and the copy
   would hide it again. The report prints the number of flops it found.
-* A saturated collection whose innovation points back from its bound is
-  set to 0, so on a channel with one step of jitter a code led more than a
-  step past its centre gives its lane no measurement. Settle applies its
-  targets in full with the tracking lead, so under the ramp with prompt
-  grants it learns the rate only from codes that come back inside that
-  range. The loop model reaches 0.60 of the ramp in 40 rounds of 600 clocks
-  and 0.84 in 80, and the unit testbench gives ``settle_ramp_1`` 80 rounds
-  for that reason. A phase that runs ahead of the centre while its code
-  leads past the range is not corrected until the centre comes back within
-  one step of the code, so in tracking on such a channel a wrong rate is
-  corrected slowly or not at all. With one step of jitter and settle rounds
-  on the 8,000-clock grid under the ramp the loop model's settle rate
-  overshoots and its codes run ahead (+6.87 steps after 16 rounds), which no
-  test covers. Limiting the lead to the detector's range stops that in the
-  model (-0.13 step after 16 rounds, tracking unchanged) and is not built.
+* A saturated collection of a tracking pass whose innovation points back
+  from its bound is set to 0, so on a channel with one step of jitter a code
+  led more than a step past its centre gives its lane no measurement. A
+  phase that runs ahead of the centre while its code leads past the range is
+  corrected only in the part of a grant interval in which the centre comes
+  back within one step of the code, so in tracking on such a channel a wrong
+  rate is corrected slowly. The settle rounds that learn the rate carry the
+  tracking lead, so under prompt grants on such a channel their codes lie
+  about two steps ahead of the centre, at the edge of the two steps at which
+  settle takes a saturated centre, and they learn the rate mainly from codes
+  that come back inside that range.
 * ``track_restart_hold`` reports, and does not check, the error during its
   ramps before the stops, whose grants are prompt: 3.52 and 3.59 steps read
   and 2.66 and 2.43 write. The test checks the target after each restart,
@@ -344,18 +362,19 @@ Weaknesses
   the worst write error after a restart under the ramp with prompt grants at
   2.53 steps, and at 3.03 with oscillator noise of one count, over the
   target by 0.03. After a 65,535-clock stop under a running ramp the read
-  model's prompt rounds overshoot to about twice the ramp's rate and hand
-  codes over 2.5 steps ahead. The restarts under a running ramp that the
+  model's prompt rounds overshoot to 1.7 times the ramp's rate and hand
+  codes over 2.5 steps ahead (3.7 steps at 2.4 times the rate with one step
+  of jitter). The restarts under a running ramp that the
   tests run stay within the target (``track_restart_ramp_grid``,
   ``track_restart_ramp_prompt``, ``track_restart_slow`` after its restart,
   ``track_stop``, ``abort_track``, ``track_restart_drain``), and so do the
   restarts of the ``track_restart_probe_*`` tests.
-* With one step of jitter and a restart's settle rounds on the 8,000-clock
-  grid, the read loop's model hands codes over six to nine steps off,
-  whether or not the drift ran on through the stop. The held rounds move a
-  phase two steps a round, by the kept rate or by a drift the rate does not
-  know, while the detector reads only about one. Such a channel needs prompt
-  grants during a restart's settle. No top-level test runs this case.
+* With one step of jitter, a restart after a stop of 65,535 clocks under a
+  running ramp starts its codes about 14 steps behind. The rounds that hold
+  the rate close four steps of that, and the rounds that learn the rate take
+  the rest for drift, so the read model's 16 rounds on the 8,000-clock grid
+  hand codes over 8.4 steps ahead at 1.5 times the ramp's rate. Such a stop
+  needs more settle rounds. No top-level test runs this case.
 * Settle corrects the write codes only after its last round, and a restart's
   settle under grants every 8,000 clocks takes about 146,000 clocks, so a
   write drift that runs on through such a restart carries the write centres

@@ -726,7 +726,10 @@ range for a feedback noise of 3 steps.
      - Each restart as in ``track_restart_hold``. In every settle window of
        the rounds that hold the rate (the first ``floor(ROUNDS / 4)``, told
        from the settle reads before the window) no read or write code moves
-       by more than 2 steps. From the hand-off every read and write code
+       by more than 2 steps plus the whole steps, rounded up, that the
+       ramp before the stop moves in one round (2,000 clocks under prompt
+       grants, the grant interval on the grid). From the hand-off every read
+       and write code
        within the tracking target for 30,000 clocks, and where the write
        drift came to rest during the stop, every write code within 1 step of
        its trained centre plus the drift since its baseline. When settle
@@ -779,7 +782,7 @@ range for a feedback noise of 3 steps.
        to 48,000 clocks after the hand-off and set again 5,000 to 30,000
        clocks later.
      - The restart runs settle in a training window and ends with
-       ``PROG_DONE``, and ``SETTLE_OK`` agrees with ``ITEM_FAIL`` and
+       ``PROG_DONE`` and ``SETTLE_OK``, which agrees with ``ITEM_FAIL`` and
        ``FAIL_INFO``. For 80,000 clocks from the restart's hand-off every
        read and write code is within 3 steps of its centre and inside its
        eye, and from the program's hand-off to the stop inside its eye. The
@@ -788,6 +791,32 @@ range for a feedback noise of 3 steps.
      - As ``track_restart_ramp_grid`` with four channels and prompt grants
        from the write that sets ``TRK_EN`` to the restart's hand-off.
      - As ``track_restart_ramp_grid``.
+   * - ``track_restart_ramp_grid_one_step``
+     - As ``track_restart_ramp_grid`` on three other channels with one step
+       of jitter and ``DET_GAIN`` 16.
+     - As ``track_restart_ramp_grid``.
+   * - ``settle_ramp_grid``
+     - Three channels of the envelope of ``track_restart_ramp_grid`` with 72
+       steps of room above every centre, trained with prompt grants, no
+       controller traffic and no drift. In the clock in which the last
+       program step ends, and settle starts, every centre starts to rise
+       one step per 4,000 clocks without end, and the controller's traffic
+       and an 8,000-clock grant grid of drawn phase start with it, so that
+       the settle windows fall on the grid.
+     - ``TRK_STATUS`` reads state 2 after the last program step. The program
+       ends ``OK`` and settle hands over with ``SETTLE_OK``. Every read code
+       within 3 steps of its centre for 80,000 clocks from the hand-off
+       (the clock in which ``STATUS.BUSY`` falls), and every write code
+       within 3 steps of its trained centre plus the write drift since its
+       rank's baseline for 80,000 clocks from the end of the first tracking
+       window. The write check starts there because the first settle of a
+       program gives its write targets no lead. Every code inside its eye
+       from the hand-off to the end, and the rise within the room above the
+       centres.
+   * - ``settle_ramp_grid_one_step``
+     - As ``settle_ramp_grid`` on three other channels with one step of
+       jitter and ``DET_GAIN`` 16.
+     - As ``settle_ramp_grid``.
    * - ``track_late_grant``
      - Grants on the grid and the ramp. Once every code takes the full limit,
        one slot is granted 1,000 clocks late, then the grid itself moves by
@@ -1059,6 +1088,7 @@ watch of these tests fails any clock in which a tracking window is open while
        windows.
    * - ``abort_settle``
      - Table, read eye and write eye on both ranks. After 192 settle reads
+       the read centres move 3 steps, so that later rounds still move codes,
        the controller withholds its grants, and ``CTRL.ABORT`` is written 16
        clocks after settle has raised a request. This is done once in the
        settle of the ``START`` and once in the settle of a restart. Between
@@ -1079,7 +1109,8 @@ watch of these tests fails any clock in which a tracking window is open while
      - Table, read eye and write eye on both ranks with settle and tracking.
        ``CTRL.ABORT`` is written as soon as a settle pattern read is accepted,
        after 16 to 192 settle reads drawn from the seed, and in a second run
-       as soon as a settle window is acknowledged. A third run hands over.
+       as soon as a settle window is acknowledged after those reads, the read
+       centres having moved 3 steps when the reads were in. A third run hands over.
      - The write completes with reads outstanding, or with the window still
        open. Then the checks of ``abort_settle``, ``FAIL_INFO`` naming step
        ``END``, and every rank out of its training modes with no row open.
@@ -1136,7 +1167,7 @@ Parameter corners
 ~~~~~~~~~~~~~~~~~
 
 The test target also builds the testbench at the corners of the tested range
-and runs one full-training test in each build. The corner builds define
+and runs one full-training test in each build. These training corners define
 ``GLY_TRAINING_ONLY``, so they hold the leveling, target and gate probe
 classes of tests only. Each run trains two seeded channels in the whole target
 envelope with the full program (table, latency, leveling, gate, read eye over
@@ -1147,16 +1178,25 @@ codes on the channel's values.
 ``corner_one_rank`` then runs the four channels of
 ``gate_glitch_intermittent`` on its build.
 
-======================  =====  ======  ==========  ======
-Test                    Ranks  Groups  Group bits  Fine
-======================  =====  ======  ==========  ======
-``corner_one_rank``     1      4       4           6
-``corner_four_ranks``   4      4       4           6
-``corner_four_groups``  2      4       4           6
-``corner_eight_bits``   2      4       8           6
-``corner_fine5``        2      4       4           5
-``corner_fine7``        2      4       4           7
-======================  =====  ======  ==========  ======
+The tracking corner ``corner_one_rank_ramp`` is built at the size of
+``corner_one_rank`` with ``GLY_RAMP_ONLY`` defined, which leaves out every
+class of tests but its own. It runs ``track_restart_ramp_grid``,
+``track_restart_ramp_prompt``, ``track_restart_ramp_grid_one_step``,
+``settle_ramp_grid`` and ``settle_ramp_grid_one_step`` one after another on
+two channels each, with the checks of those tests, and fails when any of
+them fails.
+
+========================  =====  ======  ==========  ======
+Test                      Ranks  Groups  Group bits  Fine
+========================  =====  ======  ==========  ======
+``corner_one_rank``       1      4       4           6
+``corner_one_rank_ramp``  1      4       4           6
+``corner_four_ranks``     4      4       4           6
+``corner_four_groups``    2      4       4           6
+``corner_eight_bits``     2      4       8           6
+``corner_fine5``          2      4       4           5
+``corner_fine7``          2      4       4           7
+========================  =====  ======  ==========  ======
 
 Sequencer unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~

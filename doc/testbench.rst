@@ -91,14 +91,15 @@ which is included inside ``gly_tb`` after the firmware helpers, so tests see
 every signal, task and global of the harness. ``run_test`` starts the
 monitors and hands the name to one process per class of tests (main path,
 robustness, APB, Vref, leveling and gate, targets, gate probes, the short
-preamble, table precharge and stop tests, and eight classes of tracking,
+preamble, table precharge and stop tests, and the classes of tracking,
 settle, abort and restart tests).
 Verilator emits each process as one C++ function, and keeping the classes
 apart lets the compiler work on them in parallel. An unknown name is
 reported as an error when every class has declined it. With
 ``GLY_TRAINING_ONLY`` defined only the leveling, target and gate probe
-classes are built, which is how the corner builds of the test target are
-kept small.
+classes are built, which is how the training corners of the test target are
+kept small. With ``GLY_RAMP_ONLY`` defined only the class of the tracking
+corner is built, whose one test runs the restart and settle ramp tests.
 
 ==========================  =====================================
 Global                      Meaning

@@ -650,6 +650,7 @@
   `include "t_gate_intermittent.svh"
   `include "t_restart_probe.svh"
   `include "t_restart_ramp.svh"
+  `include "t_settle_ramp.svh"
   `include "t_stop_probe.svh"
 
   // Every class of tests runs in its own process. Verilator emits each process as
@@ -666,6 +667,7 @@
   endfunction
 
 `ifndef GLY_TRAINING_ONLY
+`ifndef GLY_RAMP_ONLY
   initial begin : main_tests
     bit ran;
     test_classes++;
@@ -730,9 +732,10 @@
     endcase
     test_class_end(ran);
   end
-
+`endif
 `endif
 
+`ifndef GLY_RAMP_ONLY
   initial begin : level_tests
     bit ran;
     test_classes++;
@@ -762,7 +765,7 @@
         t_centring(test_name.substr(9, 9).atoi());
       "budget": t_budget();
       default: begin
-        if (test_name.substr(0, 6) == "corner_") begin
+        if (test_name.substr(0, 6) == "corner_" && test_name != "corner_one_rank_ramp") begin
           t_train_corner();
           if (RANKS == 1) t_gate_intermittent_corner();
         end else begin
@@ -772,8 +775,10 @@
     endcase
     test_class_end(ran);
   end
+`endif
 
 `ifndef GLY_TRAINING_ONLY
+`ifndef GLY_RAMP_ONLY
   initial begin : track_tests
     bit ran;
     test_classes++;
@@ -915,8 +920,9 @@
     wait (test_dispatch);
     ran = 1;
     case (test_name)
-      "track_restart_ramp_grid": t_track_restart_ramp(test_name, 0);
-      "track_restart_ramp_prompt": t_track_restart_ramp(test_name, 1);
+      "track_restart_ramp_grid", "track_restart_ramp_prompt", "track_restart_ramp_grid_one_step":
+        t_track_restart_ramp(test_name, test_name == "track_restart_ramp_prompt",
+                             (test_name == "track_restart_ramp_grid_one_step") ? 1 : 3);
       default: ran = 0;
     endcase
     test_class_end(ran);
@@ -941,9 +947,39 @@
     endcase
     test_class_end(ran);
   end
+
+  // settle of a program under a ramp that is under way
+  initial begin : settle_ramp_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "settle_ramp_grid", "settle_ramp_grid_one_step":
+        t_settle_ramp(test_name, (test_name == "settle_ramp_grid_one_step") ? 1 : 3);
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+`else
+  // The tracking corner holds this class alone, because every class that calls
+  // the ramp bodies adds its own copy of them to the build.
+  initial begin : ramp_corner_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "corner_one_rank_ramp": t_ramp_corner();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+`endif
 `endif
 
 `ifndef GLY_TRAINING_ONLY
+`ifndef GLY_RAMP_ONLY
   // short preamble, table precharge, stops of settle and exit ranges
   initial begin : fix_tests
     bit ran;
@@ -982,7 +1018,9 @@
     test_class_end(ran);
   end
 `endif
+`endif
 
+`ifndef GLY_RAMP_ONLY
   // gate training over preambles, patterns and latencies, also in the training-only builds
   initial begin : gate_probe_tests
     bit ran;
@@ -997,6 +1035,7 @@
     endcase
     test_class_end(ran);
   end
+`endif
 
   task automatic run_test(string name);
     ver_cfg = new(RANKS, GROUPS, GROUP_BITS, FINE_W);

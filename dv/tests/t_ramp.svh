@@ -361,6 +361,8 @@
   endfunction
 
   // Grants on a fixed grid. The drain starts RAMP_LEAD clocks ahead of each slot.
+  // One rank takes all of the controller's accesses, about 0.06 reads per clock
+  // at 30 %, so its share is cut to keep about 0.04.
   function automatic void ramp_grid(longint unsigned origin);
     ctrl.ready_pct = 80;
     ctrl.refresh_en = 1;
@@ -371,7 +373,7 @@
     ctrl.grant_lead = RAMP_LEAD;
     ctrl.grant_origin = origin;
     ctrl.traffic_en = 1;
-    ctrl.traffic_pct = 30;
+    ctrl.traffic_pct = (RANKS == 1) ? 18 : 30;
   endfunction
 
   function automatic void ramp_prompt();

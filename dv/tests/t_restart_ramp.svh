@@ -1,6 +1,8 @@
   localparam int RESTART_RAMP_GRID_CHANNELS = 6;
   localparam int RESTART_RAMP_PROMPT_CHANNELS = 4;
+  localparam int RESTART_RAMP_ONE_STEP_CHANNELS = 3;
   localparam int RESTART_RAMP_FIRST = 3001;
+  localparam int RESTART_RAMP_ONE_STEP_FIRST = 3101;
   localparam int RESTART_RAMP_STOP_MIN = 40_000;
   localparam int RESTART_RAMP_STOP_MAX = 48_000;
   localparam int RESTART_RAMP_PAUSE_MIN = 5_000;
@@ -19,10 +21,16 @@
   bit restart_ramp_armed = 0;
   bit restart_ramp_prompt = 0;
   string restart_ramp_what = "";
+  string restart_ramp_span = " stop and settle";
   longint unsigned restart_ramp_origin = 0;
   longint unsigned restart_ramp_handoff = 0;
   real restart_ramp_gap_read = 0.0;
   real restart_ramp_gap_write = 0.0;
+  real restart_ramp_handoff_read = 0.0;
+  real restart_ramp_handoff_write = 0.0;
+
+  // channels run so far, so that each one after the first starts from a reset
+  int ramp_channels_run = 0;
 
   // The error over the stop and the settle is only reported. From the hand-off
   // on every code is held to the target and to its eye, and the fixed grid
@@ -32,8 +40,17 @@
     restart_ramp_armed = 0;
     restart_ramp_handoff = cycle;
     if (restart_ramp_prompt) ramp_grid(restart_ramp_origin);
+    restart_ramp_handoff_read = 0.0;
+    restart_ramp_handoff_write = 0.0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (chan.dead[r][l]) continue;
+        restart_ramp_handoff_read = worse(restart_ramp_handoff_read, track_read_error(r, l));
+        restart_ramp_handoff_write = worse(restart_ramp_handoff_write, track_write_error(r, l));
+      end
+    end
     track_sampling = 0;
-    track_report({restart_ramp_what, " stop and settle"}, CODE_TOP, restart_ramp_gap_read,
+    track_report({restart_ramp_what, restart_ramp_span}, CODE_TOP, restart_ramp_gap_read,
                  restart_ramp_gap_write, over);
     track_clear();
     track_sampling = 1;
@@ -70,9 +87,44 @@
     hold_eye_write_worst = 0.0;
   endfunction
 
+  // The next channel has other latencies, so the controller's reads must land
+  // before it replaces this one.
+  task automatic ramp_next_channel();
+    if (ramp_channels_run > 0) begin
+      ctrl.traffic_en = 0;
+      wait_clocks(RESTART_RAMP_DRAIN);
+      track_age_on = 0;
+      reset_dut(16);
+      wait_clocks(8);
+    end
+    ramp_channels_run++;
+  endtask
+
+  // Codes clamped at the top of the range would fail for want of room.
+  function automatic void ramp_headroom_check(string what, int headroom);
+    real risen;
+    risen = chan.rd_drift(cycle) + real'(TRACK_LEAD) * TRACK_RATE;
+    if (risen > real'(headroom))
+      tb_error($sformatf("%s: the centres rose %0.1f steps with the lead, headroom %0d", what,
+                         risen, headroom));
+  endfunction
+
+  // Every miss is printed, because a known failure is matched line by line. A
+  // channel gives at most one read and one write miss per lane and a few more.
+  function automatic void ramp_print_all(int channels);
+    int needed;
+    needed = errors + channels * (2 * RANKS * LANES + 32);
+    if (error_print_limit < needed) error_print_limit = needed;
+  endfunction
+
+  function automatic real ramp_read_rate(longint unsigned clocks);
+    if (clocks == 0) return 0.0;
+    return real'(track_own_reads) / real'(clocks) / real'(RANKS);
+  endfunction
+
   // One channel: training, the ramp from hand-off on, a stop drawn in time and
   // length, the restart and the observation after its hand-off.
-  task automatic restart_ramp_channel(string name, int unsigned channel, bit prompt,
+  task automatic restart_ramp_channel(string name, int unsigned channel, bit prompt, int jitter,
                                       output string line, output bit failed);
     gly_rng pick;
     string what;
@@ -92,7 +144,7 @@
     real before_write;
     real read_worst;
     real write_worst;
-    real risen;
+    real read_rate;
     bit settled;
 
     pick = new(longint'(channel) * 31 + 7);
@@ -101,6 +153,7 @@
     phase = pick.range(1, RAMP_GRID - 1);
     what = $sformatf("%s channel %0d", name, channel);
     restart_ramp_what = what;
+    restart_ramp_span = " stop and settle";
     hold_eye_name = what;
     errors_before = errors;
     eye_misses = hold_eye_misses;
@@ -108,8 +161,9 @@
     restart_ramp_eye_clear();
 
     // training with prompt grants and no controller traffic
+    ramp_next_channel();
     target_channel(channel);
-    track_channel(RESTART_RAMP_HEADROOM, 3, 0, 1, PROBE_EYE_MIN);
+    track_channel(RESTART_RAMP_HEADROOM, jitter, 0, 1, PROBE_EYE_MIN);
     ctrl.traffic_en = 0;
     ramp_prompt();
     ver_backpressure();
@@ -144,6 +198,8 @@
     restart_ramp_handoff = 0;
     restart_ramp_armed = 1;
     hold_restart(what, settled, restart_clocks);
+    if (!settled)
+      tb_error($sformatf("%s: settle reported after the restart (TRK_STATUS.SETTLE_OK 0)", what));
     if (restart_ramp_handoff == 0) begin
       tb_error($sformatf("%s: STATUS.BUSY was not seen to fall at the hand-off", what));
       restart_ramp_handed_over();
@@ -152,28 +208,26 @@
     track_sampling = 0;
     hold_eye_on = 0;
     lag_on = 0;
+    read_rate = ramp_read_rate(cycle - restart_ramp_handoff);
     track_report(what, TRACK_TOLERANCE, read_worst, write_worst, over);
     track_profile(what);
-
-    // Codes clamped at the top of the range would fail for want of room.
-    risen = chan.rd_drift(cycle) + real'(TRACK_LEAD) * TRACK_RATE;
-    if (risen > real'(RESTART_RAMP_HEADROOM))
-      tb_error($sformatf("%s: the centres rose %0.1f steps with the lead, headroom %0d", what,
-                         risen, RESTART_RAMP_HEADROOM));
+    ramp_headroom_check(what, RESTART_RAMP_HEADROOM);
     track_stop(what, stop_clocks);
 
     eye_misses = hold_eye_misses - eye_misses;
     eye_lanes = hold_eye_lanes - eye_lanes;
     failed = errors != errors_before;
-    line = $sformatf("channel %0d: grid %0d clocks after hand-off, stop %0d clocks after hand-off for %0d clocks, settle %0d clocks, SETTLE_OK %0d, after the restart worst read %0.2f write %0.2f (%0d over), eye use read %0.2f write %0.2f (%0d samples of %0d lanes out), before the stop read %0.2f write %0.2f, over the stop and settle read %0.2f write %0.2f, %s, %s",
-                     channel, phase, stop_at, pause, restart_clocks, settled, read_worst, write_worst,
+    line = $sformatf("channel %0d: grid %0d clocks after hand-off, stop %0d clocks after hand-off for %0d clocks, settle %0d clocks, SETTLE_OK %0d, at the restart's hand-off read %0.2f write %0.2f, after it worst read %0.2f write %0.2f (%0d over), eye use read %0.2f write %0.2f (%0d samples of %0d lanes out), before the stop read %0.2f write %0.2f, over the stop and settle read %0.2f write %0.2f, %0.3f controller reads per clock per rank, %s, %s",
+                     channel, phase, stop_at, pause, restart_clocks, settled,
+                     restart_ramp_handoff_read, restart_ramp_handoff_write, read_worst, write_worst,
                      over, hold_eye_read_worst, hold_eye_write_worst, eye_misses, eye_lanes,
                      before_read, before_write, restart_ramp_gap_read, restart_ramp_gap_write,
-                     lag_text(), failed ? "FAILED" : "passed");
+                     read_rate, lag_text(), failed ? "FAILED" : "passed");
     $display("%s: %s", name, line);
   endtask
 
-  task automatic t_track_restart_ramp(string name, bit prompt);
+  // A channel count of 0 takes the test's own, and +CHANNELS overrides either.
+  task automatic t_track_restart_ramp(string name, bit prompt, int jitter, int count = 0);
     string line;
     string summary;
     string grants;
@@ -182,11 +236,15 @@
     int failures;
     bit failed;
 
-    channels = prompt ? RESTART_RAMP_PROMPT_CHANNELS : RESTART_RAMP_GRID_CHANNELS;
-    first = RESTART_RAMP_FIRST;
+    if (count > 0) channels = count;
+    else if (prompt) channels = RESTART_RAMP_PROMPT_CHANNELS;
+    else if (jitter == 1) channels = RESTART_RAMP_ONE_STEP_CHANNELS;
+    else channels = RESTART_RAMP_GRID_CHANNELS;
+    first = (jitter == 1) ? RESTART_RAMP_ONE_STEP_FIRST : RESTART_RAMP_FIRST;
     void'($value$plusargs("CHANNELS=%d", channels));
     void'($value$plusargs("FIRST_CHANNEL=%d", first));
-    max_cycles = longint'(channels) * RESTART_RAMP_CHANNEL_CLOCKS + 1_000_000;
+    max_cycles = cycle + longint'(channels) * RESTART_RAMP_CHANNEL_CLOCKS + 1_000_000;
+    ramp_print_all(channels);
 
     // The window checker only reports here. Until a restart has learned the
     // rate again, a target need not lie where the channel's centre does.
@@ -201,20 +259,11 @@
     else grants = "on the grid";
 
     for (int c = 0; c < channels; c++) begin
-      // The next channel has other latencies, so the controller's reads must
-      // land before it replaces this one.
-      if (c > 0) begin
-        ctrl.traffic_en = 0;
-        wait_clocks(RESTART_RAMP_DRAIN);
-        track_age_on = 0;
-        reset_dut(16);
-        wait_clocks(8);
-      end
-      restart_ramp_channel(name, first + c, prompt, line, failed);
+      restart_ramp_channel(name, first + c, prompt, jitter, line, failed);
       summary = {summary, " ", line, ";"};
       if (failed) failures++;
     end
-    ver_note = $sformatf("settle grants %s, tracking grants every %0d clocks, ramp of one step per 4,000 clocks from hand-off, jitter 3, eyes %0.2f to %0.2f UI, %0d of %0d channels failed:%s %s",
-                         grants, RAMP_GRID, PROBE_EYE_MIN, PROBE_EYE_MAX,
+    ver_note = $sformatf("settle grants %s, tracking grants every %0d clocks, ramp of one step per 4,000 clocks from hand-off, jitter %0d, eyes %0.2f to %0.2f UI, %0d of %0d channels failed:%s %s",
+                         grants, RAMP_GRID, jitter, PROBE_EYE_MIN, PROBE_EYE_MAX,
                          failures, channels, summary, track_age_text());
   endtask

@@ -64,9 +64,13 @@ only inside an update window that the controller grants.
   the tracking read loop at full slew, one training window each, then a
   check of every live lane's averaged innovation. Its phases and rates go on
   into tracking. A restart of tracking goes through settle again from the
-  active codes. The read rates of tracking carry the phases only while the
-  rounds acquire them, and the rates handed on are learned in settle's own
-  rounds, because drift over the stop is unknown.
+  active codes. The read rates of tracking carry the phases and lead the
+  codes only while the rounds acquire them, and the rates handed on are
+  learned in settle's own rounds, because drift over the stop is unknown. A
+  settle round takes a saturated lane's centre at least two steps from its
+  code, so a one-step channel follows a drift of two steps a round. The
+  write loop learns its rate from settle's two counts whenever the first
+  gives none.
 - Read tracking from edge votes on the controller's traffic. A lane is
   measured once its collection holds a fixed power-of-two number of votes,
   with the votes' age in the prediction. The phase is kept per lane and the
@@ -90,7 +94,7 @@ and every missed target.
 | `make lint` | Verilator `-Wall` on the default build and every corner of the tested range, and slang |
 | `make elab` | Yosys elaboration, flat and with the hierarchy kept, no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the five invariants on the proof build |
-| `make test` | unit testbenches, the top-level test list and a full-training test in each of six corner builds, every top-level run from random initial state |
+| `make test` | unit testbenches, the top-level test list, a full-training test in each of six corner builds and the restart and settle ramp tests in a one-rank build, every top-level run from random initial state |
 | `make coverage` | line and branch coverage of the design and the test plan's cover points, from the data that `make test` writes, against 90% |
 | `make mutants` | 30 one-line RTL faults, each applied to a copy of the tree and run against its catching test, or against its equivalence proof where one is named |
 | `make synth` | ASAP7 synthesis of the default build, with floorplan-stage timing and the worst path |
@@ -138,7 +142,9 @@ last documentation changes (152 checks passed, 0 failed), except where the row s
 | Tracking under ramps at four phases against the grant grid, a traffic gap, a late grant and uneven traffic | within 3 fine steps | ramps 2.45 to 4.05 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); over 6 further channels each: gap 2.50 to 3.51, late grant 2.75 to 3.76, uneven traffic 3.50 to 4.50, late ramps 2.46 to 4.01 (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix), `make sweep-scenarios` |
 | Restarts of tracking: under a running ramp (slow grants, and on a channel of one step), and after the drift came to rest over a stop of 45,000 and 65,000 clocks | within 3 fine steps after the restart, no code out of its eye | under the ramp 2.50 read and 1.50 write after the restart with slow grants (3.50 before its stop, missed), 2.95 and 1.65 on one step; after a rest 2.00 read and 0.00 write, settle reports settled, no code out of its eye | `make test` (track_restart_slow, track_stop, abort_track, track_restart_hold) |
 | Restarts after 12 stops of 300 to 100,000 clocks, with the drift at rest, running on or reversed, prompt grants and grants every 8,000 clocks | within 3 fine steps after the restart, no code out of its eye | worst 2.87 read and 1.67 write, every settle reported settled, no code out of its eye | `make test` (track_restart_probe_short, track_restart_probe_long, track_restart_probe_reverse, track_restart_probe_grid) |
-| Restarts under a ramp of one step per 4,000 clocks that runs on through the stop, grants every 8,000 clocks, stops of 5,000 to 30,000 clocks 40,000 to 48,000 clocks after the hand-off, 6 channels with the restart's settle on the grid and 4 with prompt grants during it | within 3 fine steps after the restart, no code out of its eye | on the grid 2.97 read and 2.06 write, with prompt settle grants 2.43 read and 2.55 write, settle reports settled, no code out of its eye after the hand-off | `make test` (track_restart_ramp_grid, track_restart_ramp_prompt) |
+| Restarts under a ramp of one step per 4,000 clocks that runs on through the stop, grants every 8,000 clocks, stops of 5,000 to 30,000 clocks 40,000 to 48,000 clocks after the hand-off, 6 channels with the restart's settle on the grid and 4 with prompt grants during it | within 3 fine steps after the restart, no code out of its eye | on the grid 3.05 read on two lanes of one channel, the channel's own tracking miss before its stop (missed, listed), and 2.06 write, with prompt settle grants 2.44 read and 2.56 write, settle reports settled, no code out of its eye after the hand-off | `make test` (track_restart_ramp_grid, track_restart_ramp_prompt) |
+| The same restart on 3 channels of one step of jitter, and a program's settle under a ramp that starts with it on 3 channels each of one and three steps, grants every 8,000 clocks | within 3 fine steps from the hand-off (write codes from the first tracking window), no code out of its eye | restart 2.23 read and 1.73 write; settle 2.54 read and 1.54 write with three steps, 2.06 and 2.06 with one step; settle reports settled | `make test` (track_restart_ramp_grid_one_step, settle_ramp_grid, settle_ramp_grid_one_step) |
+| The same five restart and settle ramp tests on the one-rank, four-group build, 2 channels each | as above | passed | `make test` (corner_one_rank_ramp) |
 | Abort in each of the six steps, early, in the middle and in the exit range, on both ranks, then a full rerun | outcome as specified, rerun on target | passed | `make test` (abort_table to abort_write_eye, abort_early, abort_middle, abort_exit) |
 | Abort at every clock of a table step with an exit range, abort and timeout of settle among back-to-back reads, a table PRE with COL bits | exit range not sent again once run, no command after the stop, PRE not widened | passed | `make test` (abort_exit_range, settle_stop_reads, table_precharge) |
 | Table commands with random values in every field that their type ignores, 24 rounds on both ranks | each command as its type specifies | 752 commands, passed | `make test` (table_fields) |
