@@ -118,10 +118,16 @@ Features not built
 * Neither the default build nor the whole top is laid out, and a path that
   crosses units is timed per unit only. ``make pnr`` lays out the eight
   units one at a time, each at the layout size (one rank of four groups of
-  four bits) from the one configuration and constraint file. All eight are
+  four bits) from the one configuration and constraint file. Seven are
   finished with the present design and constraints and pass
   ``syn/check_pnr.sh``: every net routed, no router DRC violation, and no
-  negative setup or hold slack at either corner (slack in ps). The run time is that of the whole flow, placement on two cores and
+  negative setup or hold slack at either corner (slack in ps). The gly_trk
+  row is that of the design before the present settle rules (the lead of
+  the rounds that hold the rates, the saturated settle centre and the write
+  loop's relearning), which add a 16-bit register and compare, an adder in
+  the third pass stage and a few flops per rank. A layout of the present
+  gly_trk reached detailed routing and was stopped there, so the present
+  gly_trk is not laid out. The run time is that of the whole flow, placement on two cores and
   detailed routing on two to five.
 
   ========  ======  ==========  ================  ================  =======
@@ -389,14 +395,15 @@ Weaknesses
   ``settle_offset``.
 * A count read through a lane outside its eye passes ``OSC_BOUND`` in most
   cases, and in settle its target is applied in full.
-* The CPU time of ``bash .ci/run`` moves with the host. On a clean clone
-  with 8 cores, an empty compiler cache and nothing else running it took 22
-  minutes 24 seconds and 132 CPU-minutes (user plus system), inside the aim
-  of about 30 minutes and the budget of 150 CPU-minutes. On four cores
-  beside a layout job it took 58 minutes 33 seconds and 145 CPU-minutes.
-  Nearly the same tests took 216 CPU-minutes on another machine of the same
-  kind, which would miss the budget. It has not been run on 2 cores, where
-  it takes at least about 66 minutes at the measured CPU time.
+* The CPU time of ``bash .ci/run`` moves with the host and the load. The
+  last run, on a clean clone of the present design with 8 cores, an empty
+  compiler cache and an empty home, printed 155 passed and 0 failed and took
+  50 minutes 36 seconds and 241 CPU-minutes (user plus system). It shared the
+  machine with a gly_trk layout in routing and two stray simulations, and
+  the kernel was reclaiming memory, so it misses the aim of about 30 minutes
+  and the budget of 150 CPU-minutes. The previous design, with about 11
+  CPU-minutes fewer tests, took 22 minutes 24 seconds and 132 CPU-minutes
+  with nothing else running. It has not been run on 2 cores.
 * A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is
   checked at the top level by ``stop_apply_withheld`` with the test's own
   timing of the grants, and in the update and sequencer unit testbenches.

@@ -123,7 +123,7 @@ testbenches whose runs take seconds at `-O0` throughout.
 ## Measured results
 
 Figures from one `bash .ci/run` on a clean clone of the design before its
-last documentation changes (152 checks passed, 0 failed), except where the row says otherwise.
+last documentation changes (155 checks passed, 0 failed), except where the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -152,13 +152,13 @@ last documentation changes (152 checks passed, 0 failed), except where the row s
 | Exit ranges of seven shapes with the stop at every clock | range sent again exactly when it has not run to its end | passed, 669 stopped runs, 297 with the range sent again | `make test` (exit_range_probe) |
 | Abort in settle, while its reads run and while its window applies | outcome as specified | passed | `make test` (abort_settle, abort_settle_traffic) |
 | Invariants on the proof build | proved | 5 of 5 unbounded | `make formal` |
-| Line and branch coverage of the design | at least 90% | 98.0% of lines, 99.4% of branches | `make coverage` |
+| Line and branch coverage of the design | at least 90% | 98.1% of lines, 99.4% of branches | `make coverage` |
 | Cover points of the test plan | all reached | 11 of 11 (tests listed as failing are not asked for the every-test point) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, 0 waived | `make mutants` |
-| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 22 minutes 24 seconds, 132 CPU-minutes (user plus system), from an empty compiler cache with nothing else running | `bash .ci/run` |
+| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 50 minutes 36 seconds, 241 CPU-minutes (user plus system), from an empty compiler cache beside a layout job and other simulations (missed in that run, listed) | `bash .ci/run` |
 | Cells, default build | | 496,869 cells, 11 fakeram7_256x32 macros, 68,301 um2 | `make synth` (synthesis report) |
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +452 ps worst setup slack, 2.33 ns minimum period; phyupd_ack path +1,220 ps, ledger head +1,529 ps | `make synth` (floorplan report) |
-| Routed layout of every unit alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all eight met: 0 violations, 0 unrouted nets; slow corner setup +251 (gly_seq), +900 (gly_lvl), +238 (gly_cmd), +438 (gly_eye), +90 (gly_regs), +161 (gly_trk), +109 (gly_upd) and +62 ps (gly_cmp), hold +30, +34, +51, +66, +45, +24, +33 and +33 ps; fast corner setup +502, +1,347, +503, +596, +428, +994, +451 and +424 ps, hold +17, +21, +23, +18, +5, +20, +21 and +16 ps | `make pnr` |
+| Routed layout of every unit alone at the layout size, with the port delays of the present constraints (gly_trk from the design before the present settle rules, not laid out since, listed) | every net routed, no router DRC violation, no negative slack at either corner | all eight met: 0 violations, 0 unrouted nets; slow corner setup +251 (gly_seq), +900 (gly_lvl), +238 (gly_cmd), +438 (gly_eye), +90 (gly_regs), +161 (gly_trk), +109 (gly_upd) and +62 ps (gly_cmp), hold +30, +34, +51, +66, +45, +24, +33 and +33 ps; fast corner setup +502, +1,347, +503, +596, +428, +994, +451 and +424 ps, hold +17, +21, +23, +18, +5, +20, +21 and +16 ps | `make pnr` |
 | Cells, layout-size top | | 143,778 cells, 8 fakeram7_256x32 macros, 21,366 um2 | `make netlist` (synthesis step) |
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
 | Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
