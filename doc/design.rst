@@ -152,7 +152,8 @@ Read loop
 
 The read loop in ``gly_trk_pi`` visits one lane per cycle. A visit reads the
 lane's phase and settle sum from two ``gly_ram_sp`` banks and its group's rate
-from registers, and takes the group's votes from ``gly_trk_vote``. The rate
+from registers, and takes the group's votes from ``gly_trk_vote`` together
+with the codes that they were counted under. The rate
 advance over the pass interval, the rate times the age of the votes and the
 vote difference times ``DET_GAIN`` are three multiplies in one stage, and
 the saturation test of the collection (``8 |D| >= 7 T``) is made beside them.
@@ -184,7 +185,10 @@ from a port.
 ``gly_trk_vote`` counts votes per (rank, lane) in two stages (popcount, then
 accumulate) and stops adding once a collection is full. It keeps the clock of
 the collection's middle and restarts a lane whose active code changes, so a
-collection never mixes two codes. A visit restarts only full lanes.
+collection never mixes two codes. A visit restarts only full lanes. The code
+handed to a visit is the one registered in the clock before, because a code
+that changes in the clock of the visit restarts the lane only after its old
+collection has been read.
 
 Settle
 ------
@@ -197,10 +201,15 @@ round that clears the settle sum and the round that checks it. A round that
 holds the rates leads its targets by the clocks since the previous pass,
 because its next round reads them about that long after the pass, whether the
 grants are prompt or on a grid. The rounds that learn the rates take the
-tracking lead. After the rounds a pass runs before each oscillator window, so
-the read targets applied there are fresh, and those passes take the tracking
-lead that the first tracking window needs. Tracking then starts from the
-loop state as settle left it.
+tracking lead. After the rounds, once each oscillator set has been read (or
+once the last round's window has passed when no rank has a baseline), the
+same state machine requests the vote jobs of one more round, and at its end
+starts a pass without the settle flag, so that pass takes the votes by
+tracking rules and the read targets applied at the oscillator window rest on
+a fresh measurement. Those passes take the tracking lead that the first
+tracking window needs. The round counter stays at its limit through them, so
+they neither hold nor clear the rates nor touch the settle sums. Tracking
+then starts from the loop state as settle left it.
 
 A restart initialises the read loop as the settle of a program does, with
 every phase at its active code, but keeps every rate for the rounds that hold
@@ -217,13 +226,16 @@ with a shift set by ``LEAD`` and the rank's settle targets take the lead (see
 "Write loop budget"). ``gly_trk`` takes an initialisation as a restart when
 one has already run since the last program start.
 
-``gly_trk_osc`` registers the shift of the rate update with the elapsed time
-of the measurement. It is ``KI_SHIFT`` up to ``2^KI_SHIFT`` clocks and the
+``gly_trk_osc`` times each count from the measurement that gave the group
+its last count. It keeps the clocks since each rank's last measurement and,
+per group, the age that a rejected count leaves the group's last count, and
+adds the two as the group enters the correction pipeline. The shift of the
+rate update follows from that sum in the next stage. It is ``KI_SHIFT`` up to ``2^KI_SHIFT`` clocks and the
 next power of two at or above the gap after that, so a long gap between two
 counts never corrects more than the rate error that they show. For the count
 that follows one without a rate, the power of two at or above ``LEAD`` takes
 the place of ``KI_SHIFT``. That exponent is registered from the setting, so
-the shift of a measurement is still one priority encoder on the elapsed time.
+the shift of a group is still one priority encoder on its elapsed time.
 A true divide by the gap would be exact but is not allowed on signals.
 
 Read loop budget
@@ -333,29 +345,31 @@ channel's jitter.
 arithmetic under the rising ramp, each applied in full at its window. A round
 reads for 600 clocks after its window, and its window follows the pass at
 once with prompt grants, or comes at the next slot with grants every 8,000
-clocks. A settle of a program starts with the rate at 0 and its codes at the
-centre or four steps off. A restart starts with each phase at its code and
-with the ramp's rate, which tracking had before the stop, and its codes lie
-two steps ahead of the centre, the lead that they had at the stop, less the
-drift during the stop. The drift either stopped with tracking or runs on
-through a short stop or one of 65,535 clocks (the codes then start 14.4 steps
-behind). The figures are the mean offset of the codes at hand-off from the
-centre that the pass after the rounds aimed at, and the rate against the
-ramp.
+clocks. Two passes of tracking rules follow the rounds, one after each
+oscillator set, each on the votes of 600 clocks of reads after the window
+before it and applied in full at its own window. A settle of a program starts
+with the rate at 0 and its codes at the centre or four steps off. A restart
+starts with each phase at its code and with the ramp's rate, which tracking
+had before the stop, and its codes lie two steps ahead of the centre, the
+lead that they had at the stop, less the drift during the stop. The drift
+either stopped with tracking or runs on through a short stop or one of
+65,535 clocks (the codes then start 14.4 steps behind). The figures are the
+mean offset of the codes at hand-off from the centre that the last pass
+aimed at, and the rate against the ramp.
 
 =========================================  ======  ============  ============
 Case                                       Grants  1 step        3 steps
 =========================================  ======  ============  ============
-settle, codes at the centre                prompt  -0.68, 0.47   -0.75, 0.49
-settle, codes at the centre                grid    +0.07, 0.97   +0.46, 0.99
-settle, codes four steps off               prompt  -1.10, 0.42   -1.10, 0.42
-settle, codes four steps off               grid    +0.32, 1.01   +0.43, 0.99
-restart, drift stopped                     prompt  +0.00, -0.02  -0.31, -0.07
-restart, drift stopped                     grid    +0.00, -0.01  +0.17, 0.03
-restart under the ramp                     prompt  -1.14, 0.42   -1.07, 0.41
-restart under the ramp                     grid    +0.20, 1.00   +0.50, 0.98
-restart after 65,535 clocks of ramp        prompt  +3.66, 2.41   +2.47, 1.74
-restart after 65,535 clocks of ramp        grid    +8.40, 1.53   +0.11, 0.91
+settle, codes at the centre                prompt  -0.73, 0.49   -0.75, 0.50
+settle, codes at the centre                grid    +0.55, 1.00   +0.46, 0.99
+settle, codes four steps off               prompt  -0.69, 0.46   -0.68, 0.50
+settle, codes four steps off               grid    +0.72, 1.05   +0.53, 1.00
+restart, drift stopped                     prompt  +0.00, -0.02  -0.09, -0.05
+restart, drift stopped                     grid    +0.00, -0.01  +0.00, -0.01
+restart under the ramp                     prompt  -0.69, 0.46   -0.84, 0.46
+restart under the ramp                     grid    +0.72, 1.05   +0.53, 0.99
+restart after 65,535 clocks of ramp        prompt  +2.47, 2.15   +2.73, 1.75
+restart after 65,535 clocks of ramp        grid    +7.90, 1.36   +0.27, 0.97
 =========================================  ======  ============  ============
 
 Under prompt grants 16 rounds learn about half of a ramp's rate and tracking
@@ -370,10 +384,38 @@ the rate take the rest for drift, as "Settle step" in the interface
 specification states, so such a channel needs more rounds for a stop that
 long. Without the one-sided rule, with saturated collections taken at face
 value, a settle of a one-step channel under the ramp on the grid hands its
-codes over five to six steps ahead. The tracking passes keep the bound where
-it is. At one step with ``DET_GAIN`` 16 the tracking model misses 3 steps on
-no lane (worst 3.00), against 4 lanes (worst 3.49) with innovations of both
-signs.
+codes over 5.7 steps ahead from four steps off and 9.3 from the centre. The
+tracking passes keep the bound where it is. At one step with ``DET_GAIN`` 16
+the tracking model misses 3 steps on no lane (worst 3.00), against 4 lanes
+(worst 3.49) with innovations of both signs.
+
+Tracking moves a code two steps a window, the drift of a grant interval, so
+a code that the hand-off window leaves more than one step behind the centre
+lies more than three steps behind before every later window.
+``scripts/read_loop_budget.py --handoff 2000`` runs 2,000 restarts of 160
+lanes under the ramp on the grid, with codes that start 6 steps behind to 1
+ahead, centres anywhere between two codes and a rate before the stop of 0.85
+to 1 times the ramp's, and counts the restarts that leave such a code. The
+spread of the hand-off codes is that of the phase at the last measurement
+plus the rate's error over the clocks from that measurement to the window
+after the next.
+
+==========================================  ===============  ===============
+Passes after the rounds                     1 step           3 steps
+==========================================  ===============  ===============
+on reads of their own                       +0.84 (sd 0.31)  +0.74 (sd 0.45)
+                                            0 of 2,000       6 of 2,000
+carried on the rate (``--blind-tail``)      +0.56 (sd 0.41)  +0.72 (sd 0.53)
+                                            9 of 2,000       106 of 2,000
+==========================================  ===============  ===============
+
+The figures are the mean offset of the codes from the centre at the hand-off
+window, its standard deviation, and the restarts with a code over one step
+behind (none has one over three steps ahead). Carried on the rate over the
+two measurement sets, every hand-off code takes the rate's error over 16,000
+more clocks, and one restart in 19 on a channel of three steps leaves a code
+that tracking keeps over three steps behind. Read after each set, the codes
+rest on a measurement one window old, as after the last round.
 
 Write loop budget
 -----------------

@@ -7,7 +7,8 @@ tests or runs that exercise it. The R rows were found by working concrete
 cases through the plan before any RTL was written, the S rows in a second
 reading of the plan and the requirements, and the T rows in a reading of a
 tracking redesign (T6 and T7 after that redesign was built). The F rows are
-faults of the built design, found with cases from outside the project. Test
+faults of the built design, F1 to F11 found with cases from outside the
+project and F12 to F17 in a reading of the tracking RTL. Test
 names are those of the top-level test list (``make test``) unless a make
 target is named.
 
@@ -432,3 +433,77 @@ target is named.
        interval. The first count after a baseline still gives neither.
      - ``settle_ramp_grid``, ``settle_ramp_grid_one_step``,
        ``make unit-trk`` (``settle_write_grid``)
+   * - F11
+     - A restart of tracking on a channel of three steps of jitter under a
+       ramp of one step per 4,000 clocks that runs on, grants every 8,000
+       clocks (``track_restart_ramp_grid``, channel 3001): the two passes
+       after the settle rounds took no measurement, so the hand-off read
+       codes rested on the phases of the last round carried by the learned
+       rates over the two oscillator windows, 16,000 clocks. One group
+       learned 0.87 of the ramp's rate in its last rounds, and two of its
+       codes handed over 1.05 steps behind the centre at the hand-off window.
+       Tracking, moving them two steps a window like the ramp, kept them 3.05
+       steps behind. The read model left such a code in one restart in 19
+       on channels of three steps.
+     - high
+     - Each pass after the rounds takes the votes of reads of its own, made
+       after the window before it as a round's are, by tracking rules, so
+       the hand-off codes rest on a measurement one window old. The read
+       model leaves such a code in 6 of 2,000 restarts.
+     - ``track_restart_ramp_grid``, ``track_restart_ramp_prompt``,
+       ``settle_ramp_grid``, ``make unit-trk``,
+       ``scripts/read_loop_budget.py --handoff 2000``
+   * - F12
+     - A program with settle and without tracking, then a program that
+       retrains the read eye and starts tracking without settle: the flag
+       that marks settle's hand-off was still set, so tracking started
+       without its initialisation, from the first program's phases and
+       rates. With the centres 6 steps away the first window moved most
+       read codes back toward the old centres, and the loop then ran codes
+       out of their eyes (worst read error 213 steps).
+     - high
+     - A program start clears the hand-off flag, so a tracking start without
+       settle always initialises the loop.
+     - ``track_start_after_settle``, ``track_start_after_settle_mirror``,
+       ``make unit-trk`` (``handed_stale``)
+   * - F13
+     - A window that changes a group's read code in the clock in which a
+       pass takes that group's collections: the measurement paired the new
+       code with votes counted under the old one (a balanced collection at
+       code 100 with the code moved to 102 gave targets of 102).
+     - medium
+     - A visit takes the code under which its collection was counted, held
+       by the vote counter beside the collection.
+     - ``make unit-trk`` (``take_code``)
+   * - F14
+     - Tracking started without settle kept the partial collections of the
+       program's own reads for its first measurement, because votes were
+       cleared only at the start of a settle round.
+     - medium
+     - Every initialisation clears the collections.
+     - ``track_start_no_settle_votes``, ``make unit-trk`` (``init_votes``)
+   * - F15
+     - The first pass of tracking came one clock short of ``INTERVAL`` after
+       hand-off, against the rule that passes are ``INTERVAL`` apart.
+     - low
+     - The first pass of tracking starts ``INTERVAL`` clocks after
+       hand-off, as the specification now states.
+     - ``make unit-trk`` (``first_pass``)
+   * - F16
+     - An oscillator count that failed ``OSC_BOUND`` in every group restarted
+       the rank's gap, so the next count's rate update took the step since
+       the last accepted count over half its span (a ramp of one count per
+       1,000 clocks with the rank measured every 2,000 clocks moved the rate
+       12 %).
+     - medium
+     - Each group keeps the age of its last accepted count at a reject, and
+       its next gap spans both measurements.
+     - ``track_osc_reject_ramp``, ``make unit-trk`` (``osc_gap``)
+   * - F17
+     - With ``LEAD`` and ``WAIT`` near their maximum and a read range of
+       more than about 32,770 clocks, the lead of a write target wrapped in
+       its 17-bit sum and the codes went 15 steps low.
+     - low
+     - The sum saturates at 65,535 clocks, as the lead ``U`` of the read
+       loop does.
+     - ``make unit-trk`` (``osc_span``)

@@ -717,12 +717,23 @@ last round the step is settled when every lane of every enabled rank has
 deviation of that average when the loop is locked (see "Read loop").
 
 After the last round every enabled rank that has an oscillator baseline is
-measured twice. After each set of measurements the read loop runs one pass
-(step limit off, whatever ``TRK_CFG.INTERVAL``) and a training window applies
-the write and read targets (see "Write loop"). Without such a rank one pass
-and one training window follow the last round. Settle then ends and tracking
-starts with the phases and
-rates that settle left. The read loop is not initialised again.
+measured twice. After each set of measurements the block reads as a round
+does (votes cleared, passes of ``TRAFFIC.N`` reads until every enabled rank
+has ``SETTLE_CHK.READS`` reads, then the wait until every read has been
+compared and four more clocks), the read loop runs one pass of tracking rules
+on those votes (step limit off, whatever ``TRK_CFG.INTERVAL``, see "Read
+loop"), and a training window applies the write and read targets (see
+"Write loop"). Without such a rank the same reads, one such pass and one
+training window follow the last round. Settle then ends and tracking starts
+with the phases and rates that settle left. The read loop is not initialised
+again.
+
+Tracking moves a code by at most two steps a window, the drift of a grant
+interval under the tracking ramp, so it keeps a code that settle hands over
+behind the centre where it is. Each pass after the rounds therefore measures
+the phases again rather than carrying them on the rates over the measurement
+sets, whose two windows on the 8,000-clock grid would add the rate's error
+over 16,000 clocks to every hand-off code.
 
 ===================================  ============  ===========================
 Check after the last round           Result        Report
@@ -792,41 +803,51 @@ and ``L`` the number of late votes of a lane's current collection,
 A collection takes exactly one measurement's worth of votes. The votes of a
 clock are added to a lane while its ``T`` is below ``2^VOTES`` at the start of
 that clock (``TRK_LOOP.VOTES``, 4 to 12, and ``SETTLE_CHK.VOTES`` from the
-start of the first settle round to the end of the last one's window), and
+start of the first settle round to the end of the last one's window and from
+the start of the first reads after the rounds to the end of settle), and
 the lane is full from the clock in which ``T`` reaches ``2^VOTES``, so a full lane has ``T`` from ``2^VOTES``
 to ``2^VOTES + 15``. ``H`` is the low 16 bits of the clock count of the clock
 in which ``T`` first reached ``2^(VOTES - 1)``, the middle of the collection. A
 collection is cleared (``D``, ``T`` and ``H`` restart from the next clock's
 votes) when the lane's active read code changes, when a visit takes a full
-lane's votes, at the start of every settle round and at the settle
-initialisation.
+lane's votes, at the start of every settle round and of the reads after
+the rounds, and at every initialisation.
 
 For every (rank, lane) the loop keeps a phase ``P`` in units of ``2^-16`` fine
 step, and for every (rank, group) a rate ``R`` in units of ``2^-24`` fine step
 per clock. Drift follows the group's DQS path, so the rate is shared by the
-lanes of a group. The settle initialisation sets ``P`` to the active read code
-times ``2^16`` and clears the votes and ``Z``, in the settle step of a program
-started by ``CTRL.START`` and in a restart of tracking alike. When tracking
-starts without the settle step (``CTRL.SETTLE_EN`` 0), the same
-initialisation runs at the start of tracking. An initialisation counts as a
-restart when one has already run since the last ``CTRL.START`` or reset. A
+lanes of a group. The settle initialisation sets ``P`` to ``A * 2^16`` (``A``
+as defined below for its visit) and clears the votes and ``Z``, in the settle
+step of a program started by ``CTRL.START`` and in a restart of tracking
+alike. When the program that starts tracking has no settle step
+(``CTRL.SETTLE_EN`` 0), the same initialisation runs at the start of
+tracking, also when an earlier program ended with settle. Its pass starts in
+the clock before hand-off and its votes are cleared in that clock. An
+initialisation counts as a restart when one has already run since the last
+``CTRL.START`` or reset. A
 restart keeps every ``R`` for the settle rounds that hold the rates (see
 "Settle step") and clears the write loop's rates (see "Write loop"). Any
 other initialisation sets ``R`` to 0.
 
 A pass visits every lane of every enabled rank in turn, one (rank, group)
-after the other. In tracking a pass starts
-``TRK_CFG.INTERVAL`` clocks after the start of the previous one (0 turns the
-read loop off), or as soon as the previous pass and its shadow writes have
-ended when that takes longer. It runs whether or not votes came, so every
+after the other. The first pass of tracking starts ``TRK_CFG.INTERVAL``
+clocks after hand-off, the first clock of tracking, because the last pass of
+settle came before settle's last window. Every later pass starts
+``INTERVAL`` clocks after the start of the previous one (0 turns the read
+loop off), or as soon as the previous pass and its shadow writes have ended
+when that takes longer. A pass runs whether or not votes came, so every
 target is rewritten at each interval, and a phase keeps advancing by its rate
 through a gap in the traffic. ``t`` is the clock count at the start of the
 pass and ``dt`` the number of clocks from the start of the loop's previous
 pass (or the settle initialisation) to ``t``, saturated at 65535. A visit
-takes the lane's collection as it stood two clocks before the visit. Which of
-the votes of the clocks during a pass its visits take is not specified.
+takes the lane's collection as it stood two clocks before the visit, and with
+it ``A``, the lane's active read code in the clock before that. A change of
+code clears a collection only from the next clock, so ``A`` is the code under
+which every vote of the collection was counted, also when the code changes in
+the clock in which the collection is taken. Which of the votes of the clocks
+during a pass its visits take is not specified.
 
-At its visit each lane, with active read code ``A``, is updated as follows.
+At its visit each lane is updated as follows.
 All divisions by powers of two round toward minus infinity, and ``R`` is the
 group's rate before this pass.
 
@@ -868,8 +889,8 @@ that starts from 0 must be learned against that drift. A centre taken at the
 bound of a detector narrower than two steps corrects the phase by less than
 one step a round (``KP_SHIFT`` 1), so on a channel of one step the phase
 falls behind until the rate has wound up, and the rate then overshoots. Taken
-two steps out, the phase keeps up while the rate is learned. Tracking passes
-take the centre at the bound.
+two steps out, the phase keeps up while the rate is learned. Tracking passes,
+and the passes of settle after its rounds, take the centre at the bound.
 
 After the last lane of a (rank, group), with ``n`` the number of its full
 lanes and ``S`` the sum of their ``X``, the group's rate and the targets of
@@ -968,11 +989,13 @@ the measurement ends one or two clocks after its last read is compared.
 For every (rank, group) the loop keeps the last accepted count ``Y`` and a
 rate ``V`` in units of ``2^-20`` count per clock. The baseline measurement
 sets ``Y`` to ``C0`` and ``V`` to 0, and a restart of tracking sets ``V`` of
-every group to 0. ``dt`` is the number of clocks between the ends of the
-rank's previous accepted measurement and this one, saturated at 65535, and
-``s`` is the smallest number that is at least ``KI_SHIFT`` and has
-``dt <= 2^s``. For the first count of a rank that updates ``V`` after a
-count that gave no rate (``V' = V`` below), unless the rank has taken a
+every group to 0. ``dt`` is the number of clocks from the end of the
+measurement that gave the group its ``Y`` to the end of this one, saturated
+at 65535. A count that the group rejects leaves ``Y`` in place, so the next
+``dt`` of the group spans both measurements. ``s`` is the smallest number
+that is at least ``KI_SHIFT`` and has ``dt <= 2^s``. For the next count of a
+rank after one that came 65535 clocks or more after the rank's previous
+measurement or was its first after a restart, unless the rank has taken a
 baseline since, ``s`` is instead the smallest number that has ``dt <= 2^s``
 and ``LEAD <= 2^s``. For each group, with ``G`` the signed ``TRK_GAIN``:
 
@@ -980,14 +1003,15 @@ and ``LEAD <= 2^s``. For each group, with ``G`` the signed ``TRK_GAIN``:
 Quantity   Value
 =========  ===================================================================
 check      ``|C - C0| <= TRK_PRED.OSC_BOUND``, or ``OSC_BOUND`` is 0
-``V'``     ``V`` when ``dt`` is 65535 or the count is the rank's first
-           after a restart, otherwise
+``V'``     ``V`` when ``dt`` is 65535 or the count is the first that the
+           group accepts after a restart, otherwise
            ``V + floor((C * 2^20 - Y * 2^20 - V * dt) / 2^s)``,
            limited to ``+-(2^19 - 1)``
 ``Y'``     ``C``
 ``N``      ``(C - C0) * 2^4 + floor(V' * (LEAD + age) / 2^16)`` in
            tracking, ``(C - C0) * 2^4 + floor(V' * (S + age) / 2^16)`` in
-           settle
+           settle, where ``LEAD + age`` and ``S + age`` are limited to
+           65535
 ``B``      ``2^12 - 1`` when ``|V'| >= 2^8`` and ``V'`` and ``G`` have the
            same sign (``G`` of 0 counts as positive), 0 when
            ``|V'| >= 2^8`` and their signs differ, ``2^11`` when
@@ -1009,14 +1033,14 @@ applying it would move the group's write codes far from their centre.
 counts per fine step), so a code that a window moves the whole way never
 trails its estimate by a rounding. A slower rate rounds to nearest, because
 the sign of a rate that small follows the noise of the counts. A count that
-comes 65535 clocks or more after the rank's previous one gives no rate, so it
-only sets ``Y``. This is usually the case at the first settle of a program,
+comes 65535 clocks or more after the group's ``Y`` gives no rate, so it only
+sets ``Y``. This is usually the case at the first settle of a program,
 when a rank was measured last at its baseline and the later ranks' steps and
 the settle rounds have run since (16 rounds on the 8,000-clock grid alone
 take 128,000 clocks).
-The first count of a rank after a restart is taken the same way whatever its
-``dt``, because the rate of tracking before the stop would stand for drift
-that need not have happened while the loop was blind.
+The first count that a group accepts after a restart is taken the same way
+whatever its ``dt``, because the rate of tracking before the stop would stand
+for drift that need not have happened while the loop was blind.
 The settle of a program and the start of tracking do not clear ``V``, so
 tracking starts with the rate that settle left.
 

@@ -24,6 +24,7 @@ module gly_trk
 
   localparam int SHW_W = RE_COARSE_W + FINE_W + 2;
   localparam int VOTE_W = 14;
+  localparam int CODE_W = COARSE_W + FINE_W;
 
   // reads can retire two cycles after the job reports done
   localparam logic [2:0] LAG = 3'd2;
@@ -83,7 +84,7 @@ module gly_trk
   logic handed;
   logic drained;
   logic [2:0] gap;
-  logic abort_stop;
+  logic aborting;
   logic stop_abort;
   logic busy;
   logic done_q;
@@ -153,6 +154,7 @@ module gly_trk
   logic [GROUP_BITS-1:0][VOTE_W-1:0] take_diff;
   logic [GROUP_BITS-1:0][VOTE_W-1:0] take_total;
   logic [GROUP_BITS-1:0][15:0] take_half;
+  logic [GROUP_BITS-1:0][CODE_W-1:0] take_code;
 
   // job port
   logic vote_job;
@@ -249,12 +251,14 @@ module gly_trk
           osc_rank   = ctl.baseline_rank;
         end else if (ctl.settle_start) begin
           next_state = ST_INIT;
+          vote_clear = 1'b1;
           pi_start = 1'b1;
           pi_init = 1'b1;
           pi_rate_clear = !initialised;
         end else if (ctl.track) begin
           // tracking without settle starts the loop from the active codes
           next_state = ST_TRACK;
+          vote_clear = !handed;
           pi_start = !handed;
           pi_init = !handed;
           pi_rate_clear = !handed;
@@ -291,16 +295,22 @@ module gly_trk
 
       ST_DRAIN: begin
         if (drained && (gap == '0)) begin
-          next_state = ST_PASS;
           pi_start = 1'b1;
-          pi_settle = 1'b1;
-          pi_sum_clear = round == round_limit - check_rounds;
-          pi_check = round == round_limit - 8'd1;
-          // The rate learns only once the phase has been acquired, and from 0.
-          // A restart's rate carries the phase through the held rounds but is
-          // not handed on, because short rounds could not learn it away.
-          pi_rate_hold = holding;
-          pi_rate_clear = relearn;
+          if (round < round_limit) begin
+            next_state = ST_PASS;
+            pi_settle = 1'b1;
+            pi_sum_clear = round == round_limit - check_rounds;
+            pi_check = round == round_limit - 8'd1;
+            // The rate learns only once the phase has been acquired, and from 0.
+            // A restart's rate carries the phase through the held rounds but is
+            // not handed on, because short rounds could not learn it away.
+            pi_rate_hold = holding;
+            pi_rate_clear = relearn;
+          end else begin
+            // The reads after the rounds feed a pass of tracking rules, so the
+            // hand-off targets rest on a measurement one window old.
+            next_state = ST_TAIL;
+          end
         end
       end
 
@@ -313,18 +323,12 @@ module gly_trk
       // counts arrive through the first lane of each group.
       ST_WINDOW: begin
         if ((gap == '0) && !code.dirty_any) begin
-          if (round < round_limit) begin
-            next_state = ST_ROUND;
-          end else if (osc_ranks != '0) begin
-            next_state = ST_SETTLE_OSC;
-          end else begin
-            next_state = ST_TAIL;
-            pi_start = 1'b1;
-          end
+          if ((round < round_limit) || (osc_ranks == '0)) next_state = ST_ROUND;
+          else next_state = ST_SETTLE_OSC;
         end
       end
 
-      // fresh read targets for each oscillator window
+      // fresh read targets for each oscillator window, from reads of their own
       ST_TAIL: begin
         if (!pi_busy && !present && (gap == '0)) next_state = ST_OSC_WINDOW;
       end
@@ -336,8 +340,7 @@ module gly_trk
             osc_start = 1'b1;
             osc_rank  = pending_rank;
           end else begin
-            next_state = ST_TAIL;
-            pi_start = 1'b1;
+            next_state = ST_ROUND;
           end
         end
       end
@@ -405,7 +408,7 @@ module gly_trk
       handed <= 1'b0;
       drained <= 1'b0;
       gap <= '0;
-      abort_stop <= 1'b0;
+      aborting <= 1'b0;
     end else begin
       state <= next_state;
 
@@ -434,8 +437,9 @@ module gly_trk
       if (cfg.start) initialised <= 1'b0;
       else if (pi_init) initialised <= 1'b1;
 
-      // the loop state that settle hands over
-      if (settle_done) handed <= 1'b1;
+      // the loop state that settle hands over, which a new program discards
+      if (cfg.start) handed <= 1'b0;
+      else if (settle_done) handed <= 1'b1;
       else if ((state == ST_IDLE) && (ctl.track || ctl.settle_start || ctl.baseline)) handed <= 1'b0;
 
       // reads of the current round per rank, a pass of none counts as one
@@ -454,7 +458,7 @@ module gly_trk
         pending <= osc_ranks;
       end
 
-      if ((state == ST_WINDOW) && (next_state != ST_WINDOW) && (next_state != ST_ROUND)) begin
+      if ((state == ST_WINDOW) && (next_state != ST_WINDOW) && (round >= round_limit)) begin
         settle_ok <= !pi_over;
         osc_second <= 1'b0;
       end else if ((state == ST_OSC_WINDOW) && (next_state == ST_SETTLE_OSC)) begin
@@ -463,7 +467,6 @@ module gly_trk
 
       if (settle_done) settle_ok <= settle_result;
 
-
       if (state != ST_DRAIN) begin
         drained <= 1'b0;
       end else if (!drained && (gap == '0) && cres.idle) begin
@@ -471,14 +474,16 @@ module gly_trk
         gap <= VOTE_LAG;
       end
 
-      abort_stop <= (next_state == ST_STOP) && stop_abort;
+      aborting <= (next_state == ST_STOP) && stop_abort;
     end
   end
 
   // tracking timers, a value of 0 turns the loop off
-  assign pass_due = (cfg.trk_interval != '0) && (interval_count == cfg.trk_interval - 16'd1);
+  assign pass_due = (cfg.trk_interval != '0) && (interval_count == cfg.trk_interval);
 
-  // the interval runs from the start of the previous pass, which waits for its writes
+  // The interval runs from hand-off, then from the start of the previous pass,
+  // which waits for its writes. The count is 0 in the first tracking cycle and
+  // 1 in the cycle after a pass starts.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       interval_count <= '0;
@@ -493,8 +498,8 @@ module gly_trk
           RANKS'(cfg.rank_en) & baseline_valid : '0;
     end else begin
       if (pi_start) begin
-        interval_count <= '0;
-      end else if (interval_count != cfg.trk_interval - 16'd1) begin
+        interval_count <= 16'd1;
+      end else if (interval_count != cfg.trk_interval) begin
         interval_count <= interval_count + 16'd1;
       end
 
@@ -514,7 +519,7 @@ module gly_trk
   end
 
   // job port, a request is held until accepted
-  assign stop_abort = (state == ST_STOP) ? abort_stop : (state != ST_TRACK);
+  assign stop_abort = (state == ST_STOP) ? aborting : (state != ST_TRACK);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -718,6 +723,7 @@ module gly_trk
       .take_diff(take_diff),
       .take_total(take_total),
       .take_half(take_half),
+      .take_code(take_code),
       .clock(vote_clock)
   );
 
@@ -758,7 +764,7 @@ module gly_trk
       .take_diff(take_diff),
       .take_total(take_total),
       .take_half(take_half),
-      .code_rd(code.rd),
+      .take_code(take_code),
       .failed(lane_failed),
       .out_valid(pi_valid),
       .out_rank(pi_rank),
@@ -784,7 +790,7 @@ module gly_trk
       .store(osc_store),
       .start_rank(osc_rank),
       .stop(osc_stop),
-      .abort(abort_stop),
+      .abort(aborting),
       .restart(restart),
       .settle(osc_settle),
       .window_end(osc_window_end),

@@ -10,13 +10,13 @@ module gly_trk_fifo #(
   input  logic [  WIDTH-1:0] push_data,
   input  logic               pop,
   output logic               valid,
-  output logic [  WIDTH-1:0] data,
-  output logic [COUNT_W-1:0] count
+  output logic [  WIDTH-1:0] data
 );
 
   logic [DEPTH-1:0][WIDTH-1:0] slots;
   logic [PTR_W-1:0] head;
   logic [PTR_W-1:0] tail;
+  logic [COUNT_W-1:0] count;
 
   function automatic logic [PTR_W-1:0] advance(input logic [PTR_W-1:0] pointer);
     return (pointer == PTR_W'(DEPTH - 1)) ? '0 : pointer + PTR_W'(1);

@@ -74,7 +74,8 @@ module gly_trk_osc
   localparam int RATE_W = 20;
   localparam int RATE_FRAC_W = 20;
   localparam int CORR_FRAC_W = 4;
-  localparam int SPAN_W = 17;
+  localparam int SPAN_W = 16;
+  localparam int SPAN_SUM_W = SPAN_W + 2;
   localparam int PROD_W = RATE_W + SPAN_W;
   localparam int INNOV_W = DELTA_W + RATE_FRAC_W + 2;
   localparam int NUM_W = DELTA_W + CORR_FRAC_W + 2;
@@ -134,9 +135,9 @@ module gly_trk_osc
   logic [15:0] read_clocks;
   logic [RANKS-1:0][15:0] since;
   logic [15:0] run_elapsed;
+  logic [SPAN_SUM_W-1:0] span_sum;
   logic [SPAN_W-1:0] run_span;
-  logic run_hold;
-  logic [4:0] run_shift;
+  logic run_relearn;
   logic [RANKS-1:0] lead_on;
   logic [RANKS-1:0] relearn;
   logic [4:0] lead_shift;
@@ -148,6 +149,8 @@ module gly_trk_osc
   // per group estimate, last accepted count and rate
   logic [SLOTS-1:0][COUNT_W-1:0] last_count;
   logic [SLOTS-1:0][RATE_W-1:0] rate;
+  // age of last_count at the end of the rank's previous measurement
+  logic [SLOTS-1:0][15:0] missed;
 
   // baseline memory
   logic ram_en;
@@ -172,6 +175,8 @@ module gly_trk_osc
   logic signed [DELTA_W-1:0] c2_step;
   logic signed [RATE_W-1:0] c2_rate;
   logic [GROUP_BITS-1:0][CODE_W-1:0] c2_codes;
+  logic [16:0] gap_sum;
+  logic [15:0] c2_elapsed;
   logic [DELTA_W-1:0] c2_distance;
 
   logic c3_valid;
@@ -183,6 +188,9 @@ module gly_trk_osc
   logic signed [DELTA_W-1:0] c3_step;
   logic signed [RATE_W-1:0] c3_rate;
   logic signed [PROD_W-1:0] c3_advance;
+  logic [15:0] c3_elapsed;
+  logic c3_hold;
+  logic [4:0] c3_shift;
   logic c3_keep;
   logic [GROUP_BITS-1:0][CODE_W-1:0] c3_codes;
   logic signed [INNOV_W-1:0] c3_innovation;
@@ -235,8 +243,6 @@ module gly_trk_osc
 
   logic fifo_valid;
   logic [ENTRY_W-1:0] fifo_data;
-  logic [RESERVE_W-1:0] fifo_count;
-  logic unused_bits;
 
   // A stop lets a measurement run to the end of its reads and then drops its
   // count. Only an abort cuts it short.
@@ -333,21 +339,11 @@ module gly_trk_osc
 
   assign measured = ended && !stop;
 
-  // The count stands for the middle of the wait, so its age at the end of the
-  // measurement is half the wait plus the read range and the drain.
-  // A count that follows its predecessor by 65535 clocks or more cannot give a
-  // rate, so it keeps the rate and only restarts the count difference. A
-  // restart marks every rank that way, because drift during the stop is not
-  // the rate to follow.
-  // The rank's next count learns the rate with the lead's power of two as the
-  // least shift instead of KI_SHIFT. On the grant grid the two counts of settle
-  // lie about the lead apart, so the hand-off target takes nearly the whole
-  // rate, and a count that is one off moves it by about one count.
-  // A settle window applies a target in full, so a settle target leads by the
-  // wait that the last window interval predicts, at most the tracking lead. A
-  // rank takes that lead only once a tracking count or a count without a rate
-  // has followed its baseline, because the first count after a baseline turns
-  // any step since then into rate.
+  // A settle target leads by no more than the last window interval, because
+  // the next settle window applies it in full. A rank takes no lead until a
+  // tracking count or a count without a rate has followed its baseline,
+  // because the first count after a baseline turns any step since then into
+  // rate.
   always_comb begin
     run_lead_on = 1'b0;
     for (int r = 0; r < RANKS; r++) begin
@@ -358,14 +354,15 @@ module gly_trk_osc
     else run_lead = (window_interval < lead) ? window_interval : lead;
   end
 
+  assign span_sum = SPAN_SUM_W'(run_lead) + SPAN_SUM_W'(read_clocks) + SPAN_SUM_W'(wait_clks >> 1);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_clocks <= '0;
       since <= '0;
       run_elapsed <= '0;
       run_span <= '0;
-      run_hold <= 1'b0;
-      run_shift <= '0;
+      run_relearn <= 1'b0;
       lead_on <= '0;
       relearn <= '0;
       lead_shift <= '0;
@@ -411,13 +408,11 @@ module gly_trk_osc
       lead_shift <= gap_shift(lead, 5'd0);
 
       if (measured) begin
-        run_span <= SPAN_W'(run_lead) + SPAN_W'(read_clocks) + SPAN_W'(wait_clks >> 1);
-        run_hold <= 1'b0;
+        run_span <= (span_sum[SPAN_SUM_W-1:SPAN_W] != '0) ? '1 : span_sum[SPAN_W-1:0];
         for (int r = 0; r < RANKS; r++) begin
           if (rank == RANK_W'(r)) begin
             run_elapsed <= since[r];
-            run_hold    <= since[r] == '1;
-            run_shift   <= gap_shift(since[r], relearn[r] ? lead_shift : {1'b0, rate_shift});
+            run_relearn <= relearn[r];
           end
         end
       end
@@ -523,6 +518,8 @@ module gly_trk_osc
   end
 
   // difference against the baseline and the last count
+  assign gap_sum = {1'b0, run_elapsed} + {1'b0, missed[c1_slot]};
+
   always_ff @(posedge clk) begin
     if (c1_valid) begin
       c2_rank  <= c1_rank;
@@ -533,6 +530,7 @@ module gly_trk_osc
       c2_step  <= $signed({1'b0, c1_count}) - $signed({1'b0, last_count[c1_slot]});
       c2_rate  <= store_run ? '0 : $signed(rate[c1_slot]);
       c2_codes <= ram_rdata[GROUP_BITS*CODE_W-1:0];
+      c2_elapsed <= gap_sum[16] ? '1 : gap_sum[15:0];
     end
   end
 
@@ -547,7 +545,10 @@ module gly_trk_osc
       c3_delta <= c2_delta;
       c3_step <= c2_step;
       c3_rate <= c2_rate;
-      c3_advance <= PROD_W'(c2_rate) * $signed({1'b0, run_elapsed});
+      c3_advance <= PROD_W'(c2_rate) * $signed({1'b0, c2_elapsed});
+      c3_elapsed <= c2_elapsed;
+      c3_hold <= c2_elapsed == '1;
+      c3_shift <= gap_shift(c2_elapsed, run_relearn ? lead_shift : {1'b0, rate_shift});
       c3_keep <= store_run || (bound == '0) || (c2_distance <= DELTA_W'(bound));
       c3_codes <= c2_codes;
     end
@@ -558,22 +559,28 @@ module gly_trk_osc
   // one count never corrects more than its own rate error.
   always_comb begin
     c3_innovation = (INNOV_W'(c3_step) <<< RATE_FRAC_W) - INNOV_W'(c3_advance);
-    c3_sum = INNOV_W'(c3_rate) + (c3_innovation >>> run_shift);
-    if (store_run || run_hold) c3_rate_new = c3_rate;
+    c3_sum = INNOV_W'(c3_rate) + (c3_innovation >>> c3_shift);
+    if (store_run || c3_hold) c3_rate_new = c3_rate;
     else if (c3_sum > RATE_MAX) c3_rate_new = RATE_W'(RATE_MAX);
     else if (c3_sum < RATE_MIN) c3_rate_new = RATE_W'(RATE_MIN);
     else c3_rate_new = RATE_W'(c3_sum);
   end
 
+  // A rejected count leaves the group's count and rate as they were, so the
+  // gap of its next count runs from the count it still holds.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_count <= '0;
       rate <= '0;
+      missed <= '0;
     end else if (restart) begin
       rate <= '0;
     end else if (c3_valid && c3_keep) begin
       last_count[c3_slot] <= c3_count;
       rate[c3_slot] <= c3_rate_new;
+      missed[c3_slot] <= '0;
+    end else if (c3_valid) begin
+      missed[c3_slot] <= c3_elapsed;
     end
   end
 
@@ -647,15 +654,12 @@ module gly_trk_osc
       .push_data({c7_rank, c7_group, c7_value}),
       .pop(out_pop),
       .valid(fifo_valid),
-      .data(fifo_data),
-      .count(fifo_count)
+      .data(fifo_data)
   );
 
   assign out_valid = fifo_valid;
   assign {out_rank, out_group, out_value} = fifo_data;
 
   assign busy = (state != OSC_IDLE) || (reserved != '0);
-
-  assign unused_bits = ^fifo_count;
 
 endmodule

@@ -44,7 +44,7 @@ module gly_trk_pi
     input  logic [GROUP_BITS-1:0][VOTE_W-1:0]             take_diff,
     input  logic [GROUP_BITS-1:0][VOTE_W-1:0]             take_total,
     input  logic [GROUP_BITS-1:0][      15:0]             take_half,
-    input  logic [     RANKS-1:0][ LANES-1:0][CODE_W-1:0] code_rd,
+    input  logic [GROUP_BITS-1:0][CODE_W-1:0]             take_code,
     input  logic [     RANKS-1:0][ LANES-1:0]             failed,
 
     // group writes
@@ -141,7 +141,6 @@ module gly_trk_pi
   meta_t issue_meta;
 
   // group registers
-  logic [GROUP_BITS-1:0][CODE_W-1:0] codes_q;
   logic [GROUP_BITS-1:0] failed_q;
   logic [RANKS-1:0][GROUPS-1:0][RATE_W-1:0] rates;
   logic [VOTE_W-1:0] full_votes;
@@ -253,7 +252,6 @@ module gly_trk_pi
   // output queue
   logic fifo_valid;
   logic [ENTRY_W-1:0] fifo_data;
-  logic [RESERVE_W-1:0] fifo_count;
 
   assign full_votes = VOTE_W'(1) << votes;
   assign bound_sum = (SUM_W'(bound) <<< 12) <<< check_shift;
@@ -358,7 +356,6 @@ module gly_trk_pi
       for (int r = 0; r < RANKS; r++) begin
         for (int g = 0; g < GROUPS; g++) begin
           if ((rank == RANK_W'(r)) && (group == 5'(g))) begin
-            codes_q  <= code_rd[r][g*GROUP_BITS+:GROUP_BITS];
             failed_q <= failed[r][g*GROUP_BITS+:GROUP_BITS];
           end
         end
@@ -426,7 +423,7 @@ module gly_trk_pi
       // a lane that failed training takes no part
       s2_full <= (take_total[s1_meta.lane] >= full_votes) && !failed_q[s1_meta.lane];
       s2_age <= $signed(pass_time - take_half[s1_meta.lane]);
-      s2_code <= codes_q[s1_meta.lane];
+      s2_code <= take_code[s1_meta.lane];
     end
   end
 
@@ -661,8 +658,7 @@ module gly_trk_pi
       .push_data({mode_limit, g4_meta.rank, g4_meta.group, g4_targets}),
       .pop(out_pop),
       .valid(fifo_valid),
-      .data(fifo_data),
-      .count(fifo_count)
+      .data(fifo_data)
   );
 
   assign out_valid = fifo_valid;
@@ -671,8 +667,6 @@ module gly_trk_pi
   assign busy = issuing || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid || g1_valid ||
       g2_valid || g3_valid || g4_valid || (reserved != '0);
 
-  // space is tracked by the reservation count
-  assign unused_bits = ^{fifo_count, g4_meta.bank, g4_meta.addr, g4_meta.lane, g4_meta.last,
-                         g1_meta.last};
+  assign unused_bits = ^{g4_meta.bank, g4_meta.addr, g4_meta.lane, g4_meta.last, g1_meta.last};
 
 endmodule

@@ -25,6 +25,7 @@ module gly_trk_vote
   output logic [GROUP_BITS-1:0][VOTE_W-1:0] take_diff,
   output logic [GROUP_BITS-1:0][VOTE_W-1:0] take_total,
   output logic [GROUP_BITS-1:0][      15:0] take_half,
+  output logic [GROUP_BITS-1:0][CODE_W-1:0] take_code,
   output logic [           15:0]             clock
 );
 
@@ -197,7 +198,9 @@ module gly_trk_vote
     end
   end
 
-  // read port, the values before this cycle's votes
+  // Read port, the values before this cycle's votes. The code comes from
+  // code_q, the code they were counted under, because a code that changes in
+  // the take cycle restarts the lane only in the next cycle.
   always_ff @(posedge clk) begin
     if (take) begin
       for (int r = 0; r < RANKS; r++) begin
@@ -206,6 +209,7 @@ module gly_trk_vote
             take_diff  <= diff_acc[r][g*GROUP_BITS+:GROUP_BITS];
             take_total <= total_acc[r][g*GROUP_BITS+:GROUP_BITS];
             take_half  <= half_acc[r][g*GROUP_BITS+:GROUP_BITS];
+            take_code  <= code_q[r][g*GROUP_BITS+:GROUP_BITS];
           end
         end
       end

@@ -111,21 +111,29 @@ def run(args, rng, phase, sign):
     return worst, terms
 
 
-def settle(args, rng, ramp, grants, rounds, start_offset, start_rate):
+def settle(args, rng, ramp, grants, rounds, start_offset, start_rate, frac=0.0):
     """Settle rounds under a ramp, each round applied in full at its window.
 
     Each phase starts at its code. A program's settle starts with the rate at
     0, a restart with the rate of tracking before the stop, and its codes
     start ahead of the centre by the lead they had at the stop, less the drift
-    during the stop. A round reads for ROUND clocks after its window and then
-    runs its pass. Its window comes right after the pass with prompt grants,
-    or at the next slot of the grant grid. The rounds that hold the rate
-    leave it unchanged and the next one starts it from 0. A round leads its
-    targets by the clocks since the previous pass, at most the tracking lead,
-    while it holds the rate, and by the tracking lead after that,
-    and a saturated collection takes the centre at least SETTLE_REACH steps
-    from its code. One pass with the tracking lead and no measurement follows the
-    rounds.
+    during the stop. The centre lies frac of a step above a whole code at the
+    start. A round reads for ROUND clocks after its window and then runs its
+    pass. Its window comes right after the pass with prompt grants, or at the
+    next slot of the grant grid. The rounds that hold the rate leave it
+    unchanged and the next one starts it from 0. A round leads its targets by
+    the clocks since the previous pass, at most the tracking lead, while it
+    holds the rate, and by the tracking lead after that, and a saturated
+    collection takes the centre at least SETTLE_REACH steps from its code.
+    After the rounds come args.tails passes with the tracking lead, one after
+    each oscillator set, each applied in full at its window. Each of them
+    reads for ROUND clocks after the previous window and takes those votes by
+    the rules of a tracking pass, or, with args.blind_tail, takes no
+    measurement.
+
+    Returns the codes at hand-off against the centre that the last pass aimed
+    at, the rates against the ramp, and the codes against the centre at the
+    window that applies them, which tracking keeps when it is below two steps.
     """
     groups = args.groups
     lanes = groups * args.group_bits
@@ -141,41 +149,81 @@ def settle(args, rng, ramp, grants, rounds, start_offset, start_rate):
         return np.where(ahead >= dir_min, np.ceil(value),
                         np.where(ahead <= -dir_min, np.floor(value), np.floor(value + 0.5)))
 
+    def centre(t):
+        return frac + ramp * t
+
+    def innovation_of(code, predicted, rate_now, window, t, reach):
+        # one collection per lane from the reads after the window
+        middle = window + ROUND / 2
+        jitter = rng.uniform(-args.jitter, args.jitter, (draws, lanes))
+        share = np.where(centre(middle) - code + jitter > 0, 1.0, -1.0).mean(axis=0)
+        innovation = code + share * gain - predicted + rate_now[group_of] * (t - middle)
+        if args.one_sided:
+            saturated = np.abs(share) >= 7.0 / 8.0
+            innovation = innovation + np.where(saturated, np.sign(share) * reach, 0.0)
+            innovation = np.where(saturated & (share > 0), np.maximum(innovation, 0.0), innovation)
+            innovation = np.where(saturated & (share < 0), np.minimum(innovation, 0.0), innovation)
+        return innovation
+
+    def next_window(t):
+        return (t // grants + 1) * grants if grants else t + PROMPT
+
     rate = np.full(groups, start_rate)
-    code = np.floor(start_offset + rng.uniform(0.0, 1.0, lanes))
+    code = np.floor(frac + start_offset + rng.uniform(0.0, 1.0, lanes))
     phase_est = code.copy()
     window = 0.0
     last_pass = 0.0
-    for k in range(rounds):
-        # one collection per lane from the reads after the window
+    for k in range(rounds + args.tails):
         t = window + ROUND
-        middle = window + ROUND / 2
-        jitter = rng.uniform(-args.jitter, args.jitter, (draws, lanes))
-        share = np.where(ramp * middle - code + jitter > 0, 1.0, -1.0).mean(axis=0)
         if k == hold:
             rate[:] = 0.0
         dt = t - last_pass
         predicted = phase_est + rate[group_of] * dt
         last_pass = t
-        innovation = code + share * gain - predicted + rate[group_of] * (t - middle)
-        if args.one_sided:
-            saturated = np.abs(share) >= 7.0 / 8.0
-            innovation = innovation + np.where(saturated, np.sign(share) * max(0.0, SETTLE_REACH - gain), 0.0)
-            innovation = np.where(saturated & (share > 0), np.maximum(innovation, 0.0), innovation)
-            innovation = np.where(saturated & (share < 0), np.minimum(innovation, 0.0), innovation)
+        if k >= rounds and args.blind_tail:
+            innovation = np.zeros(lanes)
+        else:
+            reach = max(0.0, SETTLE_REACH - gain) if k < rounds else 0.0
+            innovation = innovation_of(code, predicted, rate, window, t, reach)
         phase_est = predicted + innovation * 2.0 ** -args.kp_shift
         if k >= hold:
             total = np.bincount(group_of, weights=innovation, minlength=groups)
             rate = rate + total / args.group_bits * 2.0 ** -(args.kr_shift + 8)
         code = targets(phase_est, rate[group_of] * (min(dt, tracking_lead) if k < hold else tracking_lead))
-        window = (t // grants + 1) * grants if grants else t + PROMPT
+        window = next_window(t)
+    offset = code - centre(last_pass + tracking_lead)
+    return offset, rate / RAMP, code - centre(window)
 
-    # the pass after the rounds, applied at the last window
-    t = window + ROUND
-    phase_est = phase_est + rate[group_of] * (t - last_pass)
-    code = targets(phase_est, rate[group_of] * tracking_lead)
-    offset = code - ramp * (t + tracking_lead)
-    return offset, rate / RAMP
+
+def handoff_sweep(args, rng):
+    """Restarts under the ramp on the grant grid over many drawn channels.
+
+    The codes start 6 steps behind to 1 step ahead of the centre (the lead at
+    the stop less a stop of up to about 28,000 clocks), the centre lies
+    anywhere between two codes and tracking's rate before the stop is 0.85 to
+    1 times the ramp's. Tracking moves a code two steps a window, the drift of
+    a grant interval, so a code that its hand-off window leaves more than one
+    step behind the centre lies more than three steps behind before the next
+    window, and one more than three steps ahead misses at once.
+    """
+    channel = argparse.Namespace(**vars(args))
+    channel.groups = 2 * args.groups
+    low = high = 0
+    frozen_all = []
+    for _ in range(args.handoff):
+        start = rng.uniform(-6.0, 1.0)
+        frac = rng.uniform(0.0, 1.0)
+        start_rate = rng.uniform(0.85, 1.0) * RAMP
+        _, _, frozen = settle(channel, rng, RAMP, GRID, 16, start, start_rate, frac)
+        frozen_all.append(frozen)
+        low += bool(np.any(frozen < -1.0))
+        high += bool(np.any(frozen > 3.0))
+    frozen_all = np.concatenate(frozen_all)
+    tail = "blind passes" if args.blind_tail else "measured passes"
+    print(f"{args.handoff} restarts of {channel.groups * args.group_bits} lanes under the ramp on the grid, "
+          f"{args.tails} {tail} after the rounds: codes at the hand-off window {frozen_all.mean():+.2f} "
+          f"(sd {frozen_all.std():.2f}, {frozen_all.min():+.2f} to {frozen_all.max():+.2f}) from the centre, "
+          f"{low} restarts with a code over one step behind, {high} with one over three steps ahead")
 
 
 def main():
@@ -202,8 +250,17 @@ def main():
                         help="settle and restart under the ramp instead of tracking")
     parser.add_argument("--stop", type=int, default=65535,
                         help="clocks of a stop under the ramp before a restart")
+    parser.add_argument("--tails", type=int, default=2,
+                        help="passes after the settle rounds, one per oscillator set")
+    parser.add_argument("--blind-tail", action="store_true",
+                        help="the passes after the settle rounds take no measurement")
+    parser.add_argument("--handoff", type=int, default=0,
+                        help="restarts under the ramp on the grid over this many drawn channels")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    if args.handoff:
+        handoff_sweep(args, rng)
+        return
     if args.settle:
         # A restart's codes start about two steps ahead of the centre, the lead
         # that they had under the ramp at the stop, less the drift of the stop,
@@ -220,7 +277,7 @@ def main():
                  ("restart under the ramp", RAMP, 0, 16, 2.0 - stopped, RAMP),
                  ("restart under the ramp", RAMP, GRID, 16, 2.0 - stopped, RAMP)]
         for name, ramp, grants, rounds, start_offset, start_rate in cases:
-            offset, rate = settle(args, rng, ramp, grants, rounds, start_offset, start_rate)
+            offset, rate, _ = settle(args, rng, ramp, grants, rounds, start_offset, start_rate)
             windows = f"grants every {grants}" if grants else "prompt grants"
             print(f"{name}, {rounds} rounds, {windows}, from {start_offset:+.1f} steps: "
                   f"codes {offset.mean():+.2f} ({offset.min():+.2f} to {offset.max():+.2f}) "

@@ -125,18 +125,22 @@
 
   // Settle reads come in rounds. Each round gives the ranks passes of
   // TRAFFIC.N reads in turn from the lowest until each has had 64, and each
-  // rank with a baseline is measured twice.
+  // rank with a baseline is measured twice. Every rank here has a baseline
+  // (checked below), so the reads of one more round follow each of the two
+  // measurement sets.
   function automatic void handoff_check_rounds(string what, int rounds);
     int index;
     int pass_reads;
     int passes;
+    int batches;
     index = 0;
     pass_reads = (ver_cfg.n_reads == 0) ? 1 : ver_cfg.n_reads;
     passes = (HANDOFF_ROUND_READS + pass_reads - 1) / pass_reads;
-    if (handoff_reads.size() != rounds * RANKS * passes * pass_reads)
-      tb_error($sformatf("%s: %0d settle reads in %0d rounds, expected %0d per rank and round", what,
-                         handoff_reads.size(), rounds, passes * pass_reads));
-    for (int round = 0; round < rounds; round++) begin
+    batches = rounds + 2;
+    if (handoff_reads.size() != batches * RANKS * passes * pass_reads)
+      tb_error($sformatf("%s: %0d settle reads in %0d rounds and two more, expected %0d per rank and round",
+                         what, handoff_reads.size(), rounds, passes * pass_reads));
+    for (int round = 0; round < batches; round++) begin
       for (int p = 0; p < passes; p++) begin
         for (int r = 0; r < RANKS; r++) begin
           for (int i = 0; i < pass_reads && index < handoff_reads.size(); i++) begin
@@ -379,7 +383,7 @@
     track_clear();
     track_sampling = 1;
     wait_clocks(HANDOFF_TRACK_CLOCKS);
-    track_sampling = 0;
+    track_span_end();
     track_report(name, TRACK_TOLERANCE, tracked_read, tracked_write, over);
     track_stop(name, stop_clocks);
     ver_note = $sformatf("%s, settle %0d clocks in %0d rounds, at hand-off read %0.2f from the channel (limit %0d), write %0d from the oscillator step (%0d groups with a step range, write %0.2f from the channel), %0d misses, %0d lanes moved faster than a step per round, then tracking read %0.2f write %0.2f (limit %0d), %0d lanes over, %0d gate and %0d oscillator spacings, %0d window types and %0d sweep reads checked",

@@ -155,6 +155,14 @@ module gly_trk_tb
   longint ref_sum[RANKS][LANES];
   longint ref_rate[RANKS][GROUPS];
   bit ref_fresh;
+  // initialisations and vote clears as the specification orders them
+  bit ref_handed;
+  bit ref_init_due;
+  bit ref_init_pass;
+  bit ref_vote_clear;
+  bit track_q;
+  longint handoff_cycle;
+  int first_passes_checked;
   bit ref_over;
   int ref_round_pass;
   longint last_any_take;
@@ -180,6 +188,9 @@ module gly_trk_tb
   int osc_last[RANKS][GROUPS];
   longint osc_rate_ref[RANKS][GROUPS];
   longint osc_end[RANKS];
+  // end of the measurement that gave each group its last count
+  longint osc_kept[RANKS][GROUPS];
+  bit osc_unrated[RANKS][GROUPS];
   bit osc_lead_on[RANKS];
   bit osc_restarted[RANKS];
   bit osc_relearn[RANKS];
@@ -196,6 +207,11 @@ module gly_trk_tb
   int job_counts[GROUPS];
   int mrr_seen;
   int gain_value;
+  // counts added to the next measurement of rank 0, and clocks that the next
+  // read range of a measurement waits for acceptance
+  int osc_glitch;
+  int read_stall;
+  int osc_counts_seen[RANKS];
   real last_drift_wr;
 
   // command model
@@ -228,6 +244,8 @@ module gly_trk_tb
   logic [SHW_PAYLOAD_W-1:0] shw_payload_q;
   bit stop_seen;
   bit settle_mode;
+  int round_full_lanes;
+  int tail_full_lanes;
   bit settle_done_seen;
   bit settle_ok_seen;
   int settle_done_count;
@@ -394,18 +412,26 @@ module gly_trk_tb
     writes = 1'b0;
     settle_pass = dut.u_pi.mode_settle;
     if ((rank == 0) && (group == 0)) begin
+      ref_init_pass = ref_init_due;
+      ref_init_due = 1'b0;
+      if (dut.u_pi.mode_init != ref_init_pass)
+        fail($sformatf("pass %s an initialisation, expected %s", dut.u_pi.mode_init ? "is" : "is not",
+                       ref_init_pass ? "one" : "none"));
       pass_dt = (last_any_take < 0) ? 65535 : int'(cycle - last_any_take);
       if (pass_dt > 65535) pass_dt = 65535;
       last_any_take = cycle;
       pass_time = int'((cycle - 1) % 65536);
       if (settle_pass) ref_rounds++;
       // the first initialisation clears the read rates, a restart the write rates
-      if (dut.u_pi.mode_init) begin
+      if (ref_init_pass) begin
         for (int r = 0; r < RANKS; r++) begin
           if (ref_fresh) begin
             for (int g = 0; g < GROUPS; g++) ref_rate[r][g] = 0;
           end else begin
-            for (int g = 0; g < GROUPS; g++) osc_rate_ref[r][g] = 0;
+            for (int g = 0; g < GROUPS; g++) begin
+              osc_rate_ref[r][g] = 0;
+              osc_unrated[r][g] = 1'b1;
+            end
             osc_restarted[r] = 1'b1;
             osc_relearn[r] = 1'b1;
           end
@@ -433,19 +459,19 @@ module gly_trk_tb
       l = group * GROUP_BITS + b;
       snap_diff[b] = tally_diff[rank][l];
       snap_total[b] = tally_total[rank][l];
-      full = (snap_total[b] >= (1 << collection_votes())) && !dut.u_pi.mode_init;
+      full = (snap_total[b] >= (1 << collection_votes())) && !ref_init_pass;
       age = (pass_time - tally_half[rank][l]) & 16'hFFFF;
       if (age >= 32768) age -= 65536;
       predicted = ref_phase[rank][l] + floor_shift(ref_rate[rank][group] * longint'(pass_dt), 8);
       innovation = full ? pi_innovation(predicted, ref_rate[rank][group], snap_diff[b],
-                                        snap_total[b], active_rd[rank][l], age,
+                                        snap_total[b], code_seen[rank][l], age,
                                         int'(cfg.trk_det_gain), collection_votes(),
                                         settle_pass) : 0;
       new_phase[b] = limit(predicted + floor_shift(innovation, int'(cfg.trk_kp_shift)),
                            (64'sd1 << (CODE_W + 17)) - 1);
       if (settle_pass) ref_sum[rank][l] = sum_clear ? innovation : ref_sum[rank][l] + innovation;
-      if (dut.u_pi.mode_init) begin
-        new_phase[b] = longint'(active_rd[rank][l]) * ONE;
+      if (ref_init_pass) begin
+        new_phase[b] = longint'(code_seen[rank][l]) * ONE;
         ref_sum[rank][l] = 0;
       end
       if (check && rank_enabled(rank) &&
@@ -464,6 +490,9 @@ module gly_trk_tb
         fail($sformatf("rank %0d lane %0d: collection of %0d votes, full at %0d", rank, l,
                        snap_total[b], 1 << collection_votes()));
     end
+    // full lanes of the settle rounds and of the passes after them
+    if (settle_pass) round_full_lanes += count;
+    else if (settle_mode && !dut.u_pi.mode_init) tail_full_lanes += count;
     if ((count > 0) && !(settle_pass && (ref_rounds - 1 < round_limit() / 4)))
       ref_rate[rank][group] = limit(ref_rate[rank][group] +
                                     floor_shift(sum * reciprocal(count), int'(cfg.trk_kr_shift) + 8),
@@ -473,7 +502,7 @@ module gly_trk_tb
     lead = read_lead();
     if (settle_pass && (ref_rounds - 1 < round_limit() / 4) && (pass_dt < lead)) lead = pass_dt;
     forward = floor_shift(ref_rate[rank][group] * lead, 8);
-    if (!dut.u_pi.mode_init) begin
+    if (!ref_init_pass) begin
       for (int b = 0; b < GROUP_BITS; b++)
         expected.value[b] = pi_target(new_phase[b], forward, int'(cfg.trk_dir_min));
       writes = rank_enabled(rank);
@@ -484,9 +513,15 @@ module gly_trk_tb
     end
     if (writes) expect_rd.push_back(expected);
 
-    // passes start one interval apart
-    if (!dut.u_pi.mode_init && !dut.u_pi.mode_settle && !settle_mode && (rank == 0) &&
-        (group == 0)) begin
+    // passes start one interval apart, the first one an interval after hand-off
+    if (!ref_init_pass && !dut.u_pi.mode_settle && !settle_mode && (rank == 0) && (group == 0)) begin
+      if ((last_pass_take < 0) &&
+          ((cycle - 1 - handoff_cycle < longint'(cfg.trk_interval)) ||
+           (exact_passes && (cycle - 1 - handoff_cycle != longint'(cfg.trk_interval))))) begin
+        fail($sformatf("first pass started %0d clocks after hand-off, interval %0d",
+                       cycle - 1 - handoff_cycle, cfg.trk_interval));
+      end
+      if (last_pass_take < 0) first_passes_checked++;
       // a pass that waits for its writes delays the next one, never the reverse
       if ((last_pass_take >= 0) && (cfg.trk_interval != 0) &&
           ((cycle - last_pass_take < longint'(cfg.trk_interval)) ||
@@ -505,7 +540,9 @@ module gly_trk_tb
   // Expected write codes once both count bytes of a rank have arrived. The
   // testbench sees the end of a measurement and the start of its read range a
   // few clocks from where the unit takes them, so the extrapolated code is
-  // checked against the range that those clocks allow.
+  // checked against the range that those clocks allow. A group's gap runs
+  // from the measurement that gave it its last count, which a rejected count
+  // leaves in place.
   function automatic void reference_counts(int rank);
     int dt;
     int read_start;
@@ -514,9 +551,10 @@ module gly_trk_tb
     int lead;
     bit hold;
     bit restarted;
-    int shift;
-    int gaps[$];
+    bit relearn;
+    int lead_shift;
     for (int g = 0; g < GROUPS; g++) read_counts[rank][g] = job_counts[g];
+    osc_counts_seen[rank]++;
     dt = int'(cycle - osc_end[rank]);
     if (dt > 65535) dt = 65535;
     osc_end[rank] = cycle;
@@ -540,6 +578,10 @@ module gly_trk_tb
       end
       for (int l = 0; l < LANES; l++) baseline_code[rank][l] = active_wr[rank][l];
       baseline_known[rank] = 1'b1;
+      for (int g = 0; g < GROUPS; g++) begin
+        osc_kept[rank][g] = cycle;
+        osc_unrated[rank][g] = 1'b0;
+      end
       return;
     end
     if (!baseline_known[rank]) return;
@@ -550,21 +592,18 @@ module gly_trk_tb
         break;
       end
     end
+    // the lead and the age together are limited to 65535 clocks
     span_low = lead + int'(cfg.trk_osc_wait) / 2 + int'(cycle) - read_start - 2;
     span_high = span_low + 14;
+    if (span_low > 65535) span_low = 65535;
+    if (span_high > 65535) span_high = 65535;
 
     // the count after one without a rate takes the lead's power of two as the least shift
-    shift = int'(cfg.trk_ki_shift);
-    if (osc_relearn[rank] && !hold) begin
-      shift = 0;
-      while (int'(cfg.trk_lead) > (1 << shift)) shift++;
-    end
+    relearn = osc_relearn[rank];
     osc_relearn[rank] = hold;
+    lead_shift = 0;
+    while (int'(cfg.trk_lead) > (1 << lead_shift)) lead_shift++;
 
-    // the gaps that the unit may have counted, both sides of a change of the gain shift
-    gaps = '{dt - 6, dt + 6};
-    if ((dt - 6 <= (1 << shift)) && (dt + 6 > (1 << shift)))
-      gaps = '{dt - 6, dt + 6, 1 << shift, (1 << shift) + 1};
     for (int g = 0; g < GROUPS; g++) begin
       group_write_t expected;
       longint rates[2];
@@ -572,24 +611,38 @@ module gly_trk_tb
       longint rate_low;
       longint rate_high;
       int distance;
+      int gap;
+      bit unrated;
+      int shift;
+      int gaps[$];
       distance = job_counts[g] - baseline_count[rank][g];
       if (distance < 0) distance = -distance;
       if ((cfg.trk_osc_bound != 0) && (distance > int'(cfg.trk_osc_bound))) begin
         expected_rejects++;
         continue;
       end
+      gap = (cycle - osc_kept[rank][g] > 65535) ? 65535 : int'(cycle - osc_kept[rank][g]);
+      unrated = (gap >= 65535) || osc_unrated[rank][g];
+      osc_kept[rank][g] = cycle;
+      osc_unrated[rank][g] = 1'b0;
+      shift = (relearn && !unrated) ? lead_shift : int'(cfg.trk_ki_shift);
+
+      // the gaps that the unit may have counted, both sides of a change of the gain shift
+      gaps = '{gap - 6, gap + 6};
+      if ((gap - 6 <= (1 << shift)) && (gap + 6 > (1 << shift)))
+        gaps = '{gap - 6, gap + 6, 1 << shift, (1 << shift) + 1};
       rates[0] = RATE_LIMIT;
       rates[1] = -RATE_LIMIT;
       foreach (gaps[i]) begin
         gap_rate = osc_rate(osc_rate_ref[rank][g], job_counts[g], osc_last[rank][g], gaps[i],
-                            shift, hold);
+                            shift, unrated);
         if (gap_rate < rates[0]) rates[0] = gap_rate;
         if (gap_rate > rates[1]) rates[1] = gap_rate;
       end
-      rate_low  = rates[0] - (hold ? 0 : 2);
-      rate_high = rates[1] + (hold ? 0 : 2);
-      osc_rate_ref[rank][g] = osc_rate(osc_rate_ref[rank][g], job_counts[g], osc_last[rank][g], dt,
-                                       shift, hold);
+      rate_low  = rates[0] - (unrated ? 0 : 2);
+      rate_high = rates[1] + (unrated ? 0 : 2);
+      osc_rate_ref[rank][g] = osc_rate(osc_rate_ref[rank][g], job_counts[g], osc_last[rank][g], gap,
+                                       shift, unrated);
       osc_last[rank][g] = job_counts[g];
       expected.rank = rank;
       expected.group = g;
@@ -609,10 +662,10 @@ module gly_trk_tb
         foreach (rates[i]) begin
           longint rate;
           rate = (i == 0) ? rate_low : rate_high;
-          for (int span = span_low; span <= span_high; span += span_high - span_low) begin
+          for (int k = 0; k < 2; k++) begin
             int corr;
-            corr = osc_correction(job_counts[g], baseline_count[rank][g], rate, span, gain_value,
-                                  CODE_W);
+            corr = osc_correction(job_counts[g], baseline_count[rank][g], rate,
+                                  (k == 0) ? span_low : span_high, gain_value, CODE_W);
             if (corr < low) low = corr;
             if (corr > high) high = corr;
           end
@@ -710,9 +763,11 @@ module gly_trk_tb
         if (cmd_index == 0) begin
           for (int g = 0; g < GROUPS; g++) begin
             job_counts[g] = osc_base[cmd_rank][g] + $rtoi($floor(4.0 * wr_drift() + 0.5));
+            if (cmd_rank == 0) job_counts[g] += osc_glitch;
             if (job_counts[g] < 0) job_counts[g] = 0;
             if (job_counts[g] > 65535) job_counts[g] = 65535;
           end
+          if (cmd_rank == 0) osc_glitch = 0;
         end
         for (int g = 0; g < GROUPS; g++) event_item.counts[g] = job_counts[g];
         mrr_queue.push_back(event_item);
@@ -757,6 +812,11 @@ module gly_trk_tb
       job_valid_q <= 1'b0;
       shw_held_q <= 1'b0;
       take_seen = 1'b0;
+      track_q = 1'b0;
+      ref_handed = 1'b0;
+      ref_init_due = 1'b0;
+      ref_init_pass = 1'b0;
+      ref_vote_clear = 1'b0;
       for (int r = 0; r < RANKS; r++) begin
         for (int l = 0; l < LANES; l++) begin
           tally_diff[r][l]  = 0;
@@ -810,6 +870,30 @@ module gly_trk_tb
         settle_ok_seen   = ctl.settle_ok;
         settle_done_count++;
       end
+
+      // A settle start initialises the read loop, and so does a start of
+      // tracking that no settle handed over to since the last program start.
+      // Both clear every collection in the clock of the request.
+      ref_vote_clear = 1'b0;
+      if (cfg.start) begin
+        ref_handed = 1'b0;
+        ref_fresh  = 1'b1;
+      end
+      if (ctl.settle_start) begin
+        ref_init_due = 1'b1;
+        ref_vote_clear = 1'b1;
+        ref_handed = 1'b0;
+      end else if (ctl.track && !track_q) begin
+        if (!ref_handed) begin
+          ref_init_due = 1'b1;
+          ref_vote_clear = 1'b1;
+        end
+        ref_handed = 1'b0;
+        handoff_cycle = cycle + 1;
+        last_pass_take = -1;
+      end
+      if (ctl.settle_done) ref_handed = 1'b1;
+      track_q = ctl.track;
 
       if (job.valid && job.ready) begin
         job_log_t item;
@@ -865,7 +949,8 @@ module gly_trk_tb
           bit cleared;
           g = l / GROUP_BITS;
           own = pend_rank[g] == r;
-          cleared = dut.u_vote.clear || (code_driven[r][l] != code_seen[r][l]) ||
+          cleared = (settle_mode && dut.u_vote.clear) || ref_vote_clear ||
+              (code_driven[r][l] != code_seen[r][l]) ||
               (dut.u_pi.take && (int'(dut.u_pi.take_rank) == r) && (int'(dut.u_pi.take_group) == g) &&
                (tally_total[r][l] >= (1 << collection_votes())));
           code_seen[r][l] = code_driven[r][l];
@@ -907,7 +992,13 @@ module gly_trk_tb
         end
       end
       job.busy <= cmd_busy;
-      job.ready <= !cmd_busy && rng.chance(60);
+      // a stall holds ready low from before the read range is requested
+      begin
+        bit reading;
+        reading = job.valid && (job.kind == JOB_TABLE) && (int'(job.tbl_start) == OSC_READ_IDX);
+        if (reading && (read_stall > 0)) read_stall--;
+        job.ready <= !cmd_busy && rng.chance(60) && !((read_stall > 0) && (reading || !job.valid));
+      end
 
       // mode-register results
       cres.mrr_valid <= 1'b0;
@@ -1112,6 +1203,10 @@ module gly_trk_tb
     last_pass_take = -1;
     last_any_take = -1;
     ref_fresh = 1'b1;
+    osc_glitch = 0;
+    read_stall = 0;
+    handoff_cycle = 0;
+    first_passes_checked = 0;
     exact_passes = 1'b1;
     pass_spacing_checked = 0;
     baseline_run = 1'b0;
@@ -1134,6 +1229,11 @@ module gly_trk_tb
       osc_restarted[r] = 1'b0;
       osc_relearn[r] = 1'b0;
       osc_end[r] = 0;
+      osc_counts_seen[r] = 0;
+      for (int g = 0; g < GROUPS; g++) begin
+        osc_kept[r][g] = 0;
+        osc_unrated[r][g] = 1'b0;
+      end
       for (int g = 0; g < GROUPS; g++) last_rd_write[r][g] = 0;
       for (int g = 0; g < GROUPS; g++) osc_base[r][g] = rng.range(1500, 2500);
       for (int l = 0; l < LANES; l++) begin
@@ -1256,6 +1356,8 @@ module gly_trk_tb
     int first_job;
     int waited;
     first_job = jobs.size();
+    round_full_lanes = 0;
+    tail_full_lanes = 0;
     settle_mode = 1'b1;
     training_windows = 1'b1;
     pulse_settle();
@@ -1275,28 +1377,18 @@ module gly_trk_tb
       return;
     end
     check_settle_jobs(first_job);
+    // the passes after the rounds take the votes of reads of their own
+    if ((round_full_lanes > 0) && (tail_full_lanes == 0))
+      fail($sformatf("no full lane in the passes after the settle rounds (%0d in the rounds)",
+                     round_full_lanes));
   endtask
 
   int round_jobs_seen;
   int settle_osc_runs;
 
-  // rounds of vote passes over the enabled ranks, READS per rank, then two oscillator sets
-  function automatic void check_settle_jobs(int first);
-    int index;
-    int votes;
-    int ranks;
-    int passes;
-    int measured;
-    passes = (((cfg.settle_reads == 0) ? 64 : int'(cfg.settle_reads)) +
-              ((cfg.n_reads == 0) ? 1 : int'(cfg.n_reads)) - 1) /
-        ((cfg.n_reads == 0) ? 1 : int'(cfg.n_reads));
-    index = first;
-    votes = 0;
-    ranks = 0;
-    measured = 0;
-    for (int r = 0; r < RANKS; r++) begin
-      if (rank_enabled(r)) ranks++;
-    end
+  // Settle vote jobs from index on, in turn over the enabled ranks from the
+  // lowest; votes counts the jobs of the step so far.
+  function automatic void take_vote_jobs(inout int index, inout int votes, input int ranks);
     while ((index < jobs.size()) && (jobs[index].kind == int'(JOB_VOTE))) begin
       int expected_rank;
       int n;
@@ -1319,17 +1411,54 @@ module gly_trk_tb
       votes++;
       index++;
     end
-    round_jobs_seen = votes / (ranks * passes);
-    if (votes % (ranks * passes) != 0)
+  endfunction
+
+  // Rounds of vote passes over the enabled ranks, READS per rank, then two
+  // oscillator sets, each followed by the reads of one more round for the pass
+  // after it. Without a rank to measure, the reads of one more round follow
+  // the rounds.
+  function automatic void check_settle_jobs(int first);
+    int index;
+    int votes;
+    int ranks;
+    int passes;
+    int batch;
+    int measured;
+    int set_runs;
+    int set_first;
+    passes = (((cfg.settle_reads == 0) ? 64 : int'(cfg.settle_reads)) +
+              ((cfg.n_reads == 0) ? 1 : int'(cfg.n_reads)) - 1) /
+        ((cfg.n_reads == 0) ? 1 : int'(cfg.n_reads));
+    index = first;
+    votes = 0;
+    ranks = 0;
+    measured = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      if (rank_enabled(r)) ranks++;
+    end
+    batch = ranks * passes;
+    take_vote_jobs(index, votes, ranks);
+    if (votes % batch != 0)
       fail($sformatf("%0d vote jobs for %0d ranks of %0d passes", votes, ranks, passes));
+    round_jobs_seen = votes / batch;
     for (int set = 0; set < 2; set++) begin
+      set_runs = 0;
       for (int r = 0; r < RANKS; r++) begin
         if (!(rank_enabled(r) && baseline_known[r])) continue;
         check_osc_jobs(index, r);
         index += 2;
         measured++;
+        set_runs++;
       end
+      if (set_runs == 0) break;
+      set_first = votes;
+      take_vote_jobs(index, votes, ranks);
+      if (votes - set_first != batch)
+        fail($sformatf("%0d vote jobs after oscillator set %0d, expected %0d", votes - set_first, set,
+                       batch));
     end
+    // the last batch before the end is the reads of the pass after the rounds
+    if (measured == 0) round_jobs_seen--;
     if (index != jobs.size())
       fail($sformatf("%0d jobs after the settle oscillator sets", jobs.size() - index));
     settle_osc_runs = measured;
@@ -1850,7 +1979,8 @@ module gly_trk_tb
     first_job = jobs.size();
     run_settle(400000, ok, rounds);
     per_round = RANKS * ((64 + int'(cfg.n_reads) - 1) / int'(cfg.n_reads));
-    for (int i = first_job; i < jobs.size(); i += per_round) begin
+    // the reads after the rounds follow the oscillator sets and start no round
+    for (int i = first_job; (i < jobs.size()) && (i < first_job + rounds * per_round); i += per_round) begin
       if (jobs[i].kind == int'(JOB_VOTE)) round_start.push_back(jobs[i].cycle);
     end
     shortest = 64'sd1 << 40;
@@ -1923,6 +2053,7 @@ module gly_trk_tb
     end
     for (int r = 0; r < RANKS; r++) pulse_baseline(r);
     place_read_codes(2);
+    tick(10);
     run_settle(400000, ok, rounds);
     if (!ok) fail("settle of the program not settled");
 
@@ -2094,6 +2225,273 @@ module gly_trk_tb
     end_test("osc_reject");
   endtask
 
+  // A settle without tracking, then a program without settle that retrains
+  // every read centre six steps higher. Tracking must start from the new
+  // codes, so the first pass after the initialisation writes every target
+  // within a step of its lane's code.
+  task automatic test_handed_stale();
+    bit ok;
+    int rounds;
+    int first_writes;
+    int far;
+    start_test("handed_stale");
+    jitter = 3;
+    traffic_pct = 4 * RANKS;
+    place_read_codes(0);
+    tick(10);
+    run_settle(400000, ok, rounds);
+    tick(100);
+    cfg.start = 1'b1;
+    tick();
+    cfg.start = 1'b0;
+    tick(10);
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        centre[r][l] += 6.0;
+        active_rd[r][l] = clamp_code(int'($floor(centre[r][l] + 0.5)));
+        shadow_rd[r][l] = active_rd[r][l];
+      end
+    end
+    tick(10);
+    cfg.trk_interval = 16'd1024;
+    first_writes = 0;
+    far = 0;
+    ctl.track = 1'b1;
+    for (int t = 0; t < 1800; t++) begin
+      if (shw.valid && shw.ready && (shw.kind == CODE_RD) && (first_writes < RANKS * GROUPS)) begin
+        for (int b = 0; b < GROUP_BITS; b++) begin
+          int step;
+          step = int'($signed(shw.value[b])) - active_rd[shw.rank][int'(shw.group) * GROUP_BITS + b];
+          if ((step > 1) || (step < -1)) far++;
+        end
+        first_writes++;
+      end
+      tick();
+    end
+    stop_tracking();
+    $display("   first-pass lanes over a step from their code %0d of %0d", far,
+             first_writes * GROUP_BITS);
+    if (first_writes != RANKS * GROUPS)
+      fail($sformatf("%0d read writes in the first pass, expected %0d", first_writes,
+                     RANKS * GROUPS));
+    if (far != 0) fail($sformatf("%0d first-pass targets over a step from their code", far));
+    end_test("handed_stale");
+  endtask
+
+  // Votes counted before tracking starts without settle must not reach the
+  // first measurement, so every lane must hold a partial collection when the
+  // initialisation clears them.
+  task automatic test_init_votes();
+    int partial;
+    start_test("init_votes");
+    jitter = 3;
+    traffic_pct = 4 * RANKS;
+    place_read_codes(0);
+    cfg.trk_interval = 16'd1024;
+    tick(400);
+    partial = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if ((tally_total[r][l] > 0) && (tally_total[r][l] < (1 << int'(cfg.trk_votes)))) partial++;
+      end
+    end
+    $display("   %0d of %0d lanes hold a partial collection at the start", partial, RANKS * LANES);
+    if (partial < RANKS * LANES / 2) fail("too few partial collections before tracking");
+    ctl.track = 1'b1;
+    tick(3500);
+    stop_tracking();
+    if (pass_spacing_checked < 2) fail("fewer than two tracking passes");
+    end_test("init_votes");
+  endtask
+
+  // A code that moves in the clock in which a pass takes its group is paired
+  // with the collection of the old code. The codes sit at their centres, so
+  // the pass must leave the targets of that group within a step of the old
+  // codes. Taken with the new code, the collection reads two steps early.
+  task automatic test_take_code();
+    int old_code[MAX_BITS];
+    int waited;
+    bit hit;
+    bit written;
+    start_test("take_code");
+    jitter = 3;
+    traffic_pct = 8 * RANKS;
+    shadow_ready_pct = 100;
+    place_read_codes(0);
+    tick(10);
+    cfg.trk_interval = 16'd1024;
+    ctl.track = 1'b1;
+    tick(2200);
+    waited = 0;
+    hit = 1'b0;
+    while (!hit && (waited < 20000)) begin
+      bit full;
+      full = 1'b1;
+      for (int b = 0; b < GROUP_BITS; b++) begin
+        if (tally_total[0][b] < (1 << int'(cfg.trk_votes))) full = 1'b0;
+      end
+      if (dut.pi_start && dut.pi_limit && full) begin
+        for (int b = 0; b < GROUP_BITS; b++) begin
+          old_code[b] = active_rd[0][b];
+          active_rd[0][b] = old_code[b] + 2;
+          shadow_rd[0][b] = active_rd[0][b];
+        end
+        tick();
+        hit = dut.u_pi.take && (dut.u_pi.take_rank == '0) && (dut.u_pi.take_group == '0) &&
+            (int'(code.rd[0][0]) == old_code[0] + 2);
+        if (!hit) fail("the code change missed the take of rank 0 group 0");
+        break;
+      end
+      tick();
+      waited++;
+    end
+    if (!hit) fail("no pass found with a full group 0 of rank 0");
+    written = 1'b0;
+    waited = 0;
+    while (hit && !written && (waited < 200)) begin
+      if (shw.valid && shw.ready && (shw.kind == CODE_RD) && (shw.rank == '0) && (shw.group == '0)) begin
+        written = 1'b1;
+        for (int b = 0; b < GROUP_BITS; b++) begin
+          int target;
+          target = int'($signed(shw.value[b]));
+          $display("   lane %0d code %0d moved to %0d, target %0d", b, old_code[b], old_code[b] + 2,
+                   target);
+          if ((target > old_code[b] + 1) || (target < old_code[b] - 1))
+            fail($sformatf("lane %0d target %0d, old code %0d", b, target, old_code[b]));
+        end
+      end
+      tick();
+      waited++;
+    end
+    if (hit && !written) fail("no read write of rank 0 group 0 after the take");
+    stop_tracking();
+    end_test("take_code");
+  endtask
+
+  // The first tracking pass comes one interval after hand-off, both after a
+  // settle, whose last pass came before its last window, and after the
+  // initialisation of tracking without settle.
+  task automatic test_first_pass();
+    bit ok;
+    int rounds;
+    start_test("first_pass");
+    jitter = 3;
+    traffic_pct = 4 * RANKS;
+    place_read_codes(1);
+    tick(10);
+    cfg.trk_interval = 16'd1024;
+    run_settle(400000, ok, rounds);
+    tick(50);
+    ctl.track = 1'b1;
+    tick(3500);
+    stop_tracking();
+    cfg.start = 1'b1;
+    tick();
+    cfg.start = 1'b0;
+    tick(50);
+    ctl.track = 1'b1;
+    tick(3500);
+    stop_tracking();
+    if (first_passes_checked != 2)
+      fail($sformatf("%0d first passes checked, expected 2", first_passes_checked));
+    end_test("first_pass");
+  endtask
+
+  // Under a write ramp of one count per 1,000 clocks, one measurement of rank
+  // 0 fails the check in every group and the next one is normal. The rate of
+  // the normal count is taken over the gap from the last count that the
+  // group kept, so it must match the reference.
+  task automatic test_osc_gap();
+    int seen;
+    int waited;
+    int worst;
+    start_test("osc_gap");
+    cfg.rank_en = 1;
+    cfg.trk_ki_shift = 4'd11;
+    cfg.trk_osc_bound = 16'd20;
+    cfg.trk_osc_wait = 16'd200;
+    pulse_baseline(0);
+    drift_start = cycle;
+    wr_rate = 1.0 / 4000.0;
+    win_period = 500;
+    next_window = cycle + 250;
+    cfg.trk_osc_period = 16'd2000;
+    ctl.track = 1'b1;
+    tick(2000 * 5 + 100);
+    osc_glitch = 100;
+    waited = 0;
+    while ((expected_rejects < GROUPS) && (waited < 6000)) begin
+      tick();
+      waited++;
+    end
+    if (expected_rejects != GROUPS)
+      fail($sformatf("%0d groups rejected, expected %0d", expected_rejects, GROUPS));
+    seen = osc_counts_seen[0];
+    waited = 0;
+    while ((osc_counts_seen[0] == seen) && (waited < 6000)) begin
+      tick();
+      waited++;
+    end
+    tick(GROUPS + 60);
+    worst = 0;
+    for (int g = 0; g < GROUPS; g++) begin
+      int error;
+      error = int'($signed(dut.u_osc.rate[g])) - int'(osc_rate_ref[0][g]);
+      if (error < 0) error = -error;
+      if (error > worst) worst = error;
+    end
+    $display("   group rates within %0d units of the reference after the count that follows the rejected one",
+             worst);
+    if (worst > 16) fail($sformatf("rate differs from the reference by %0d units", worst));
+    ctl.track = 1'b0;
+    tick(2);
+    wait_busy_low(3000, "end of tracking");
+    expect_wr.delete();
+    if (rejects_seen != expected_rejects)
+      fail($sformatf("%0d reject events for %0d rejected counts", rejects_seen, expected_rejects));
+    end_test("osc_gap");
+  endtask
+
+  // With LEAD and WAIT at 65535 and a read range that waits 40,000 clocks
+  // for acceptance, the lead and age of a count exceed 65535 clocks, and the
+  // target must take the limit. The rate comes from a short ramp and is kept
+  // through a program start.
+  task automatic test_osc_span();
+    int waited;
+    int writes;
+    start_test("osc_span");
+    cfg.rank_en = 1;
+    cfg.trk_ki_shift = 4'd11;
+    pulse_baseline(0);
+    track_write_ramp(1.0 / 4000.0, 8);
+    drift_end = cycle;
+    expect_wr.delete();
+    if (osc_rate_ref[0][0] == 0) fail("no write rate was learned");
+    cfg.start = 1'b1;
+    tick();
+    cfg.start = 1'b0;
+    tick(10);
+    cfg.trk_lead = 16'd65535;
+    cfg.trk_osc_wait = 16'd65535;
+    cfg.trk_osc_period = 16'd65535;
+    read_stall = 40000;
+    writes = checked_wr;
+    ctl.track = 1'b1;
+    waited = 0;
+    while ((checked_wr < writes + GROUPS) && (waited < 150000)) begin
+      tick();
+      waited++;
+    end
+    $display("   write codes %0d clocks after the start of tracking, rate %0d", waited,
+             osc_rate_ref[0][0]);
+    if (checked_wr < writes + GROUPS) fail("no write codes from the long measurement");
+    ctl.track = 1'b0;
+    tick(2);
+    wait_busy_low(150000, "end of tracking");
+    expect_wr.delete();
+    end_test("osc_span");
+  endtask
+
   initial begin
     int seed;
     int ramp_jitter;
@@ -2135,6 +2533,12 @@ module gly_trk_tb
     if (only == "" || only == "restart_still_grid_1")
       test_restart("restart_still_grid_1", 1'b0, 8000, 1'b1, 1);
     if (only == "" || only == "settle_write_grid") test_settle_write_grid();
+    if (only == "" || only == "handed_stale") test_handed_stale();
+    if (only == "" || only == "init_votes") test_init_votes();
+    if (only == "" || only == "take_code") test_take_code();
+    if (only == "" || only == "first_pass") test_first_pass();
+    if (only == "" || only == "osc_gap") test_osc_gap();
+    if (only == "" || only == "osc_span") test_osc_span();
 
     $display("trk: %0d passed, %0d failed", passed, failed);
     $finish;
