@@ -659,6 +659,65 @@ range for a feedback noise of 3 steps.
        or write code moves more than 2 fine steps, and at least one read code
        takes a full two-step move. The test reports how many lanes had a read
        target or a channel centre more than 2 steps away at the grant.
+   * - ``track_start_after_settle``, ``track_start_after_settle_mirror``
+     - Leveling and gate preset, 3 steps of jitter and no drift. Table and
+       read eye on both ranks with ``CTRL.SETTLE_EN`` set and ``TRK_EN``
+       clear. Every read centre then moves 6 steps up (down in the mirror,
+       whose skews are mirrored to leave the room below), and the same
+       program runs again with ``TRK_EN`` set and ``SETTLE_EN`` clear, so
+       tracking starts without settle and without an oscillator baseline.
+       Controller traffic and prompt grants from the end of the second
+       program's last step, then 64,000 clocks of tracking.
+     - The first program ends idle with ``TRK_STATUS`` reading 16 settled
+       rounds. The second ends tracking with no baseline. At the end of
+       every tracking window every read code lies within the tracking target
+       of its channel centre, and the lane windows beyond the centring target
+       are counted. No write code moves. The first window that moves a read
+       code obeys the rule of ``track_start_no_settle_votes``. A phase kept
+       from the first program's settle would lie 6 steps off the codes.
+   * - ``track_start_no_settle_votes``
+     - One program from reset, table and read eye on both ranks with
+       ``TRK_EN`` set and ``SETTLE_EN`` clear, 16 reads per pass. Every read
+       eye is 30.1 steps wide at the Vref code used, so with 3 steps of
+       jitter every read within 12 steps of the centre passes and the read
+       eye centres almost every lane exactly. Each centre lies 6 to 10 steps from
+       the last sweep code minus one UI, below it in even groups and above it
+       in odd groups, so the sweep's last positions (and its first, through
+       the eye three UI down) give saturated votes of one sign per group.
+       Controller traffic and prompt grants from the end of the last step,
+       then 24,000 clocks of tracking.
+     - In the first tracking window that moves a read code, no lane whose
+       code and whose group's codes sat on their centres as the window
+       opened moves two steps or more away. The first pass after the
+       initialisation has ``P`` at the active code and ``R`` at 0, so a
+       target lies ``X / 2 + F`` from its code, with ``F`` a quarter of the
+       group's mean innovation at the specified settings. Votes taken at the
+       centre give ``D / T`` of mean 0 with a deviation of about 0.18 over the
+       32 draws of a collection, while a move of two steps needs ``X`` of
+       about 2.6 steps (``D / T`` of 0.87, five deviations). A collection of
+       saturated votes taken at other codes gives ``X`` of 3.2 steps and a
+       move of two. Later windows are not held to this rule, because the
+       rate by then carries noise of its own. The checks of
+       ``track_start_after_settle`` otherwise apply.
+   * - ``track_osc_reject_ramp``
+     - Table, read eye and write eye on both ranks with settle, 3 steps of
+       jitter, ``OSC_BOUND`` 1,024, ``PERIOD`` 2,000, ``WAIT`` 200,
+       ``KI_SHIFT`` 14 and ``LEAD`` 8,000. The oscillator count falls 4 counts
+       per step of write drift and ``TRK_GAIN`` is -64. From hand-off the
+       write centres rise one step per 4,000 clocks, grants fall on an
+       8,000-clock grid and the controller reads. The next rank 0 measurement
+       after 60,000 clocks of tracking latches a count of 0 in every group,
+       at least 1,500 counts from every baseline.
+     - ``TRK_STATUS.OSC_REJECT`` and ``IRQ_STATUS.ITEM_FAIL`` are clear
+       before the bad counts and set within ``PERIOD`` of their latch. Every
+       write code within 3 steps of its trained centre plus the drift since
+       its rank's baseline, and every read code within 3 steps of its
+       centre, over the 60,000 clocks before the latch and the 80,000 clocks
+       after it. A count that was applied, or that replaced the last
+       accepted count, would move the write codes of rank 0 to the range
+       end. A ``dt`` taken from the rejected measurement instead of the last
+       accepted one changes the next rate by about an eighth and a target by
+       about a quarter step, which this check does not resolve.
    * - ``track_reset``, ``track_apb``
      - Reset during tracking, APB result reads during tracking.
      - Clean rerun, results unchanged and readable.
@@ -862,6 +921,22 @@ one ``INTERVAL`` before the clear, or when the channel drifted by more than
 the tracking target during the run. A stop right after hand-off therefore
 needs no window.
 
+The tracking error is sampled every 50 clocks, in the clock in which each
+window opens and at the end of each checked span. An error line gives the
+code and the centre of the worst sample. In every tracking window no read or
+write code moves by more than 2 steps between the window's opening and the
+clock two clocks after it closes, checked at the ports for every rank and
+lane, except the code that ``track_apb`` writes through the code window. At
+hand-off every write ``RESULT.CENTRE``, the reference of the write error,
+must lie within the write centring target of the channel's centre at the
+drift of its rank's write eye. The stimulus is checked as well. Where the
+controller's traffic is not skewed or stopped on purpose, each rank takes
+0.03 to 0.05 controller reads per clock over the checked span, and a grant
+on the grid comes at most 64 clocks after its slot (``track_late_grant``
+only prints it). The tests that run several channels clear the ages, the
+step check and the write references at each channel and count their
+limits of printed misses per channel. ``+CHANNELS=0`` is an error.
+
 Settle, hand-off and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -892,7 +967,7 @@ Settle, hand-off and abort
        ``SETTLE_CFG.ROUNDS``, no read code moved more than one step per
        round, settle reads in rounds of passes of ``TRAFFIC.N`` taken by the
        ranks in turn from rank 0 until each has had 64, two measurements per
-       rank. After two tracking windows, 40,000 clocks within the tracking
+       rank, each followed by the reads of one more round. After two tracking windows, 40,000 clocks within the tracking
        target.
    * - ``settle_no_drift``
      - As ``settle_offset`` without the shift.

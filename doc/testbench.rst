@@ -293,7 +293,8 @@ Field                     Meaning                                    Default
 ``osc_base``              oscillator count without drift             2000
 ``osc_per_step``          count change per step of write drift       4.0
 ``osc_fault_rank``        rank whose next latched count is replaced  -1 (none)
-``osc_fault_group``       group whose count is replaced              0
+``osc_fault_group``       group whose count is replaced, -1 for      0
+                          every group
 ``osc_fault_count``       count latched in its place                 0
 ========================  =========================================  ==================
 
@@ -456,9 +457,9 @@ the value on the first lane of every group at burst beats 0 to 7, and random
 bits elsewhere. At the end of a run the oscillator latches
 ``osc_count(rank, group, middle of the run)`` for every group. MR46 and MR47
 return the last latched count. When ``osc_fault_rank`` names the rank, the
-count of ``osc_fault_group`` is replaced by ``osc_fault_count`` in that one
-run, ``osc_fault_rank`` returns to -1 and ``osc_fault_cycle`` holds the clock
-of the latch.
+count of ``osc_fault_group`` (of every group when it is -1) is replaced by
+``osc_fault_count`` in that one run, ``osc_fault_rank`` returns to -1 and
+``osc_fault_cycle`` holds the clock of the latch.
 
 ACT opens a row, PRE closes one bank and PRE with bank 31 and ``col[10]``
 set closes all banks of the rank. A WR stores its burst in the row that was

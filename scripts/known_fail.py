@@ -10,8 +10,14 @@ KNOWN_ISSUES = os.path.join(ROOT, "doc", "known_issues.rst")
 # every test, so no bullet can waive them.
 NEVER_WAIVED = re.compile(r"^chk_|^ref |watchdog after|bound checker failures|command stream errors")
 
+# a stem in literal text, optionally bounded, and the separators between stems
+STEM = r"``([^`]+)``(?: up to (\d+(?:\.\d+)?) steps?)?"
+SEPARATOR = r"(?:,? and |, )"
+STEMS = re.compile(rf"``[a-z0-9_]+`` fails on ({STEM}(?:{SEPARATOR}{STEM})*)")
 
-# bullets of the failing tests: name and message stems
+
+# bullets of the failing tests: name and message stems, each with its bound
+# in steps or None
 def listed():
     with open(KNOWN_ISSUES, encoding="utf-8") as document:
         text = document.read()
@@ -19,9 +25,23 @@ def listed():
     for item in re.findall(r"^\* (``[a-z0-9_]+`` fails.*?)(?=^\S|^\Z)", text, re.M | re.S):
         item = " ".join(item.split())
         name = re.match(r"``([a-z0-9_]+)``", item).group(1)
-        stems = re.match(r"``[a-z0-9_]+`` fails on ((?:``[^`]+``(?:,? and |, )?)+)", item)
-        bullets[name] = re.findall(r"``([^`]+)``", stems.group(1)) if stems else []
+        stems = STEMS.match(item)
+        found = re.findall(STEM, stems.group(1)) if stems else []
+        bullets[name] = [(stem, float(bound) if bound else None) for stem, bound in found]
     return bullets
+
+
+# A bounded stem must be followed by the figure in steps, as the tracking
+# report prints it ("read error -3.05 at clock ..."). A line without that
+# figure is not waived.
+def over_bound(message, stem, bound):
+    figures = re.findall(re.escape(stem) + r" (-?\d+\.\d+)\b", message)
+    if not figures or len(figures) != message.count(stem):
+        return f"no figure after ``{stem}``"
+    worst = max(abs(float(figure)) for figure in figures)
+    if worst > bound:
+        return f"{worst:.2f} steps, above the bound of {bound:.2f}"
+    return None
 
 
 # reasons why a log is not the failure its bullet names, none if it is
@@ -49,8 +69,16 @@ def unwaived(name, log, stems):
         if clock and line.startswith("ERROR: "):
             printed += 1
             message = clock.group(1)
-        if NEVER_WAIVED.search(message) or not any(stem in message for stem in stems):
+        if NEVER_WAIVED.search(message) or not any(stem in message for stem, _ in stems):
             reasons.append(line)
+            continue
+        for stem, bound in stems:
+            if bound is None or stem not in message:
+                continue
+            why = over_bound(message, stem, bound)
+            if why:
+                reasons.append(f"{line}  [{why}]")
+                break
     errors = int(re.search(r"\((\d+) errors\)", end[-1]).group(1))
     if printed != errors:
         reasons.append(f"{errors} errors counted, {printed} printed")

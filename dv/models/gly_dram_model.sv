@@ -259,7 +259,9 @@ module gly_dram_model
           osc_value[r][g] = 16'(chan.osc_count(r, g, (osc_start[r] + osc_done[r]) / 2));
         end
         if (chan.osc_fault_rank == r) begin
-          osc_value[r][chan.osc_fault_group] = 16'(chan.osc_fault_count);
+          for (int g = 0; g < GROUPS; g++)
+            if (chan.osc_fault_group < 0 || g == chan.osc_fault_group)
+              osc_value[r][g] = 16'(chan.osc_fault_count);
           chan.osc_fault_rank = -1;
           chan.osc_fault_cycle = cycle;
         end

@@ -171,7 +171,7 @@ package gly_tb_pkg;
     int osc_base[CHAN_RANKS][CHAN_GROUPS];
     real osc_per_step;
 
-    // one latched count replaced by a bad value, rank -1 for none
+    // one latched count replaced by a bad value, rank -1 for none, group -1 for every group
     int osc_fault_rank;
     int osc_fault_group;
     int osc_fault_count;

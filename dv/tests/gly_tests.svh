@@ -652,6 +652,7 @@
   `include "t_restart_ramp.svh"
   `include "t_settle_ramp.svh"
   `include "t_stop_probe.svh"
+  `include "t_track_start.svh"
 
   // Every class of tests runs in its own process. Verilator emits each process as
   // one C++ function, and a single process holding every test made one file that
@@ -943,6 +944,22 @@
       "track_restart_slow": t_track_restart_slow();
       "track_late_grant": t_track_late_grant();
       "track_traffic_mix": t_track_traffic_mix();
+      default: ran = 0;
+    endcase
+    test_class_end(ran);
+  end
+
+  // tracking started without settle, and rejected oscillator counts under a ramp
+  initial begin : track_start_tests
+    bit ran;
+    test_classes++;
+    wait (test_dispatch);
+    ran = 1;
+    case (test_name)
+      "track_start_after_settle": t_track_start_after_settle(test_name, 1);
+      "track_start_after_settle_mirror": t_track_start_after_settle(test_name, -1);
+      "track_start_no_settle_votes": t_track_start_no_settle_votes(test_name);
+      "track_osc_reject_ramp": t_track_osc_reject_ramp(test_name);
       default: ran = 0;
     endcase
     test_class_end(ran);

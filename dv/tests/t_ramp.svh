@@ -423,16 +423,22 @@
   endfunction
 
   // One case: the ramp from now on for RAMP_CASE_CLOCKS with the error sampled
-  // and every window judged.
+  // and every window judged. A test that skews the traffic between ranks does
+  // not check the read rate.
   task automatic ramp_case(string what, output real read_worst,
-                           output real write_worst, output int over, output int shorts);
+                           output real write_worst, output int over, output int shorts,
+                           input bit rate_check = 1);
+    string rates;
     lag_arm();
     track_clear();
     track_sampling = 1;
     wait_clocks(RAMP_CASE_CLOCKS);
-    track_sampling = 0;
+    track_span_end();
     ramp_hold();
     lag_on = 0;
+    if (rate_check) rates = track_rate_check(what);
+    else rates = "controller reads not checked";
+    $display("%s: %s, %s", what, rates, track_grant_text());
     track_report(what, TRACK_TOLERANCE, read_worst, write_worst, over);
     lag_report(what, shorts);
     lag_frozen_check(what);
@@ -605,7 +611,7 @@
     ctrl.traffic_en = 1;
     vote_on = 0;
     wait_clocks(40_000);
-    track_sampling = 0;
+    track_span_end();
     ramp_hold();
     lag_on = 0;
 
@@ -618,8 +624,9 @@
     for (int r = 0; r < RANKS; r++)
       rates = {rates, $sformatf(" rank %0d %0.1f then %0.1f", r, earlier[r], during[r])};
     track_stop("track_traffic_gap", stop_clocks);
-    ver_note = $sformatf("votes per lane per 1000 clocks before and in the gap:%s, %0d windows in the gap with %0d short codes, worst read %0.2f write %0.2f, %0d over, %s",
-                         rates, gap_windows, gap_short, read_worst, write_worst, over, lag_text());
+    ver_note = $sformatf("votes per lane per 1000 clocks before and in the gap:%s, %0d windows in the gap with %0d short codes, worst read %0.2f write %0.2f, %0d over, %s, %s",
+                         rates, gap_windows, gap_short, read_worst, write_worst, over, lag_text(),
+                         track_grant_text());
   endtask
 
   // A restart of tracking under the ramp with grants only on the grid, also
@@ -723,6 +730,7 @@
     longint unsigned slot;
 
     ramp_train("track_late_grant", 3);
+    track_late_check_on = 0;
     ramp_grid(cycle + longint'(RAMP_GRID / 2));
     slot = ramp_slot_after(cycle);
     while (cycle < slot + longint'(RAMP_GRID / 4)) @(posedge clk);
@@ -761,15 +769,15 @@
                                full[1], kept_mean, checked);
       offsets[0] = offsets[1];
     end
-    track_sampling = 0;
+    track_span_end();
     ramp_hold();
     lag_on = 0;
     track_report("track_late_grant", TRACK_TOLERANCE, read_worst, write_worst, over);
     lag_report("track_late_grant", shorts);
     track_stop("track_late_grant", stop_clocks);
-    ver_note = $sformatf("a grant %0d clocks late costs %0.2f steps: measured %0.3f at the late slot, %0.3f back at the next slot, %0.3f when the grid moves and %0.3f after it, %0d codes off, worst read %0.2f write %0.2f, %0d over, %s",
+    ver_note = $sformatf("a grant %0d clocks late costs %0.2f steps: measured %0.3f at the late slot, %0.3f back at the next slot, %0.3f when the grid moves and %0.3f after it, %0d codes off, worst read %0.2f write %0.2f, %0d over, %s, %s (lateness not checked)",
                          RAMP_LATE_CLOCKS, cost, late_mean, back_mean, shift_mean, kept_mean,
-                         misses, read_worst, write_worst, over, lag_text());
+                         misses, read_worst, write_worst, over, lag_text(), track_grant_text());
   endtask
 
   // Rank 0 carries most of the controller's reads and rank 1 few. With the gain
@@ -815,7 +823,7 @@
     slot = ramp_slot_after(cycle);
     while (cycle < slot + longint'(RAMP_GRID / 4)) @(posedge clk);
     ramp_begin(TRACK_RATE, RAMP_GRID / 4);
-    ramp_case("track_traffic_mix", read_worst, write_worst, over, shorts);
+    ramp_case("track_traffic_mix", read_worst, write_worst, over, shorts, 0);
     for (int r = 0; r < RANKS; r++) mean[r] = lag_mean_first(0, r);
 
     text = "";

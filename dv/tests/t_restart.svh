@@ -231,7 +231,7 @@
     track_clear();
     track_sampling = 1;
     wait_clocks(clocks);
-    track_sampling = 0;
+    track_span_end();
     track_report(what, TRACK_TOLERANCE, read_worst, write_worst, over);
     if (restart_windows[1] < clocks / TRACK_GRANT_PERIOD - 1)
       tb_error($sformatf("%s: %0d tracking windows in %0d clocks", what, restart_windows[1],

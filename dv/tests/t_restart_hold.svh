@@ -16,6 +16,8 @@
   bit hold_eye_running = 0;
   int hold_eye_misses = 0;
   int hold_eye_lanes = 0;
+  int hold_eye_channel_lanes = 0;
+  longint unsigned hold_restart_set = 0;
   bit hold_eye_seen[RANKS][LANES];
   real hold_eye_read_worst = 0.0;
   real hold_eye_write_worst = 0.0;
@@ -49,11 +51,16 @@
         if (hold_eye_seen[r][l]) continue;
         hold_eye_seen[r][l] = 1;
         hold_eye_lanes++;
-        if (hold_eye_lanes <= 8)
-          tb_error($sformatf("%s rank %0d lane %0d: read code %0d (centre %0.2f, eye %0.2f) or write code %0d (centre %0.2f, eye %0.2f) outside its eye",
+        hold_eye_channel_lanes++;
+        if (hold_eye_channel_lanes > 8) continue;
+        if (read_share >= 1.0)
+          tb_error($sformatf("%s rank %0d lane %0d: read code %0d outside its eye (centre %0.2f, eye %0.2f)",
                              hold_eye_name, r, l, port_rd(r, l), track_read_expected(r, l),
-                             chan.rd_width(r, l, port_vref(r, l / GROUP_BITS)), port_wr(r, l),
-                             chan.true_wr_centre(r, l, cycle), chan.wr_eye_width(r, l)));
+                             chan.rd_width(r, l, port_vref(r, l / GROUP_BITS))));
+        if (write_share >= 1.0)
+          tb_error($sformatf("%s rank %0d lane %0d: write code %0d outside its eye (centre %0.2f, eye %0.2f)",
+                             hold_eye_name, r, l, port_wr(r, l), chan.true_wr_centre(r, l, cycle),
+                             chan.wr_eye_width(r, l)));
       end
     end
   endfunction
@@ -123,6 +130,7 @@
     training_windows = track_training_windows;
     start = cycle;
     track_ctrl(ALL_RANKS, 1, 1, 0);
+    hold_restart_set = cycle;
     busy_seen = 0;
     settle_seen = 0;
     do begin
@@ -165,7 +173,7 @@
     track_clear();
     track_sampling = 1;
     wait_clocks(HOLD_CHECK_CLOCKS);
-    track_sampling = 0;
+    track_span_end();
     track_report(what, TRACK_TOLERANCE, read_worst, write_worst, over);
     track_profile(what);
   endtask
@@ -207,7 +215,7 @@
       track_clear();
       track_sampling = 1;
       wait_clocks(HOLD_RAMP_CLOCKS);
-      track_sampling = 0;
+      track_span_end();
       track_report({what, " ramp"}, CODE_TOP, read_worst, write_worst, over);
       summary = {summary, $sformatf(" stop %0d: ramp read %0.2f write %0.2f,", hold_stop_clocks(c),
                                     read_worst, write_worst)};
@@ -216,6 +224,8 @@
       while (cycle < stopped + longint'(hold_stop_clocks(c))) @(posedge clk);
 
       hold_restart(what, settled, restart_clocks);
+      summary = {summary, $sformatf(" TRK_EN clear to set %0d clocks,",
+                                    hold_restart_set - track_stop_cleared)};
       if (!hold_first_done)
         tb_error($sformatf("%s: no training window ended during the restart", what));
       hold_track_after(what, settled, read_worst, write_worst, over);

@@ -299,7 +299,7 @@
     track_clear();
     track_sampling = 1;
     wait_clocks(c.pre_clocks);
-    track_sampling = 0;
+    track_span_end();
     track_report({what, " ramp"}, CODE_TOP, read_worst, write_worst, over);
     summary = $sformatf(" stop %0d after a ramp of %s (worst read %0.2f write %0.2f),",
                         c.stop_clocks, restart_probe_rates(c.pre_rd, c.pre_wr), read_worst, write_worst);

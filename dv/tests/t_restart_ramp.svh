@@ -49,7 +49,7 @@
         restart_ramp_handoff_write = worse(restart_ramp_handoff_write, track_write_error(r, l));
       end
     end
-    track_sampling = 0;
+    track_span_end();
     track_report({restart_ramp_what, restart_ramp_span}, CODE_TOP, restart_ramp_gap_read,
                  restart_ramp_gap_write, over);
     track_clear();
@@ -85,6 +85,7 @@
       for (int l = 0; l < LANES; l++) hold_eye_seen[r][l] = 0;
     hold_eye_read_worst = 0.0;
     hold_eye_write_worst = 0.0;
+    hold_eye_channel_lanes = 0;
   endfunction
 
   // The next channel has other latencies, so the controller's reads must land
@@ -97,6 +98,7 @@
       reset_dut(16);
       wait_clocks(8);
     end
+    track_channel_clear();
     ramp_channels_run++;
   endtask
 
@@ -117,22 +119,24 @@
     if (error_print_limit < needed) error_print_limit = needed;
   endfunction
 
-  function automatic real ramp_read_rate(longint unsigned clocks);
-    if (clocks == 0) return 0.0;
-    return real'(track_own_reads) / real'(clocks) / real'(RANKS);
-  endfunction
-
   // One channel: training, the ramp from hand-off on, a stop drawn in time and
   // length, the restart and the observation after its hand-off.
   task automatic restart_ramp_channel(string name, int unsigned channel, bit prompt, int jitter,
                                       output string line, output bit failed);
+    gly_step_list_t steps;
     gly_rng pick;
     string what;
+    string rates;
+    string before_rates;
+    string before_grants;
     longint clocks;
     longint stop_clocks;
     longint restart_clocks;
     longint unsigned handoff;
     longint unsigned cleared;
+    longint unsigned started;
+    longint unsigned references;
+    longint unsigned stopped;
     int stop_at;
     int pause;
     int phase;
@@ -144,7 +148,6 @@
     real before_write;
     real read_worst;
     real write_worst;
-    real read_rate;
     bit settled;
 
     pick = new(longint'(channel) * 31 + 7);
@@ -168,21 +171,40 @@
     ramp_prompt();
     ver_backpressure();
     track_setup(.rounds(16), .osc_bound(0));
-    track_train(what, clocks);
+    steps = '{STEP_TABLE, STEP_READ_EYE, STEP_WRITE_EYE};
+    ver_program(steps);
+    ver_load_cfg();
+    ver_snapshot_codes();
+    ver_write(REG_IRQ_STATUS, 32'h1FF);
+    started = cycle;
+    track_ctrl(ALL_RANKS, 1, 1, 1);
+    run_start_cycle = cycle;
 
-    // Grid and ramp from the hand-off on. The grid's phase is drawn, because
-    // where the slots fall against the centres' whole steps decides how far a
-    // code trails before a window.
+    // Grid and ramp from the clock in which STATUS.BUSY falls, and the
+    // references are read after it. The grid's phase is drawn, because where
+    // the slots fall against the centres' whole steps decides how far a code
+    // trails before a window.
+    while (ver_busy_rise_cycle < started && cycle < started + longint'(RUN_LIMIT)) @(posedge clk);
+    while (dut.evt.busy && cycle < started + longint'(RUN_LIMIT)) @(posedge clk);
     handoff = cycle;
     restart_ramp_origin = handoff + longint'(phase);
     ramp_grid(restart_ramp_origin);
     restart_probe_drift(1.0, 1.0);
     track_clear();
     track_sampling = 1;
+    track_age_on = 1;
     hold_eye_on = 1;
+    ver_wait_idle(RUN_LIMIT, clocks);
+    for (int e = 0; e < 3; e++) level_expect_all(e, SST_OK, what);
+    track_expect_handoff(what);
+    track_handoff_refs(what, 3);
+    references = cycle - handoff;
+
     while (cycle < handoff + longint'(stop_at)) @(posedge clk);
-    track_sampling = 0;
+    track_span_end();
     hold_eye_on = 0;
+    before_rates = track_rate_check({what, " before the stop"});
+    before_grants = track_grant_text();
     track_report({what, " before the stop"}, CODE_TOP, before_read, before_write, over);
 
     // stop while the centres run on
@@ -198,6 +220,7 @@
     restart_ramp_handoff = 0;
     restart_ramp_armed = 1;
     hold_restart(what, settled, restart_clocks);
+    stopped = hold_restart_set - track_stop_cleared;
     if (!settled)
       tb_error($sformatf("%s: settle reported after the restart (TRK_STATUS.SETTLE_OK 0)", what));
     if (restart_ramp_handoff == 0) begin
@@ -205,10 +228,10 @@
       restart_ramp_handed_over();
     end
     while (cycle < restart_ramp_handoff + longint'(RESTART_RAMP_OBSERVE)) @(posedge clk);
-    track_sampling = 0;
+    track_span_end();
     hold_eye_on = 0;
     lag_on = 0;
-    read_rate = ramp_read_rate(cycle - restart_ramp_handoff);
+    rates = track_rate_check(what);
     track_report(what, TRACK_TOLERANCE, read_worst, write_worst, over);
     track_profile(what);
     ramp_headroom_check(what, RESTART_RAMP_HEADROOM);
@@ -217,14 +240,21 @@
     eye_misses = hold_eye_misses - eye_misses;
     eye_lanes = hold_eye_lanes - eye_lanes;
     failed = errors != errors_before;
-    line = $sformatf("channel %0d: grid %0d clocks after hand-off, stop %0d clocks after hand-off for %0d clocks, settle %0d clocks, SETTLE_OK %0d, at the restart's hand-off read %0.2f write %0.2f, after it worst read %0.2f write %0.2f (%0d over), eye use read %0.2f write %0.2f (%0d samples of %0d lanes out), before the stop read %0.2f write %0.2f, over the stop and settle read %0.2f write %0.2f, %0.3f controller reads per clock per rank, %s, %s",
-                     channel, phase, stop_at, pause, restart_clocks, settled,
+    line = $sformatf("channel %0d: grid %0d clocks after hand-off, references read %0d clocks after it, stop %0d clocks after hand-off for %0d clocks (TRK_EN clear to set %0d clocks), settle %0d clocks, SETTLE_OK %0d, at the restart's hand-off read %0.2f write %0.2f, after it worst read %0.2f write %0.2f (%0d over), eye use read %0.2f write %0.2f (%0d samples of %0d lanes out), before the stop read %0.2f write %0.2f with %s and %s, over the stop and settle read %0.2f write %0.2f, after the restart %s and %s, %s, %s, %s",
+                     channel, phase, references, stop_at, pause, stopped, restart_clocks, settled,
                      restart_ramp_handoff_read, restart_ramp_handoff_write, read_worst, write_worst,
                      over, hold_eye_read_worst, hold_eye_write_worst, eye_misses, eye_lanes,
-                     before_read, before_write, restart_ramp_gap_read, restart_ramp_gap_write,
-                     read_rate, lag_text(), failed ? "FAILED" : "passed");
+                     before_read, before_write, before_rates, before_grants,
+                     restart_ramp_gap_read, restart_ramp_gap_write, rates, track_grant_text(),
+                     lag_text(), track_age_text(), failed ? "FAILED" : "passed");
     $display("%s: %s", name, line);
   endtask
+
+  function automatic int ramp_channel_count(string name, int channels);
+    void'($value$plusargs("CHANNELS=%d", channels));
+    if (channels <= 0) tb_error($sformatf("%s: no channel run, CHANNELS %0d", name, channels));
+    return channels;
+  endfunction
 
   // A channel count of 0 takes the test's own, and +CHANNELS overrides either.
   task automatic t_track_restart_ramp(string name, bit prompt, int jitter, int count = 0);
@@ -241,7 +271,7 @@
     else if (jitter == 1) channels = RESTART_RAMP_ONE_STEP_CHANNELS;
     else channels = RESTART_RAMP_GRID_CHANNELS;
     first = (jitter == 1) ? RESTART_RAMP_ONE_STEP_FIRST : RESTART_RAMP_FIRST;
-    void'($value$plusargs("CHANNELS=%d", channels));
+    channels = ramp_channel_count(name, channels);
     void'($value$plusargs("FIRST_CHANNEL=%d", first));
     max_cycles = cycle + longint'(channels) * RESTART_RAMP_CHANNEL_CLOCKS + 1_000_000;
     ramp_print_all(channels);
@@ -263,7 +293,7 @@
       summary = {summary, " ", line, ";"};
       if (failed) failures++;
     end
-    ver_note = $sformatf("settle grants %s, tracking grants every %0d clocks, ramp of one step per 4,000 clocks from hand-off, jitter %0d, eyes %0.2f to %0.2f UI, %0d of %0d channels failed:%s %s",
+    ver_note = $sformatf("settle grants %s, tracking grants every %0d clocks, ramp of one step per 4,000 clocks from hand-off, jitter %0d, eyes %0.2f to %0.2f UI, %0d of %0d channels failed:%s",
                          grants, RAMP_GRID, jitter, PROBE_EYE_MIN, PROBE_EYE_MAX,
-                         failures, channels, summary, track_age_text());
+                         failures, channels, summary);
   endtask

@@ -12,12 +12,17 @@
   // read errors of the span that ends RESTART_RAMP_OBSERVE clocks after hand-off
   real settle_ramp_read_kept[RANKS][LANES];
   longint unsigned settle_ramp_read_kept_when[RANKS][LANES];
+  int settle_ramp_read_kept_code[RANKS][LANES];
+  real settle_ramp_read_kept_centre[RANKS][LANES];
 
   function automatic void settle_ramp_keep_reads();
+    track_sample();
     for (int r = 0; r < RANKS; r++) begin
       for (int l = 0; l < LANES; l++) begin
         settle_ramp_read_kept[r][l] = track_read_worst[r][l];
         settle_ramp_read_kept_when[r][l] = track_read_when[r][l];
+        settle_ramp_read_kept_code[r][l] = track_read_code[r][l];
+        settle_ramp_read_kept_centre[r][l] = track_read_centre[r][l];
       end
     end
   endfunction
@@ -27,6 +32,8 @@
       for (int l = 0; l < LANES; l++) begin
         track_read_worst[r][l] = settle_ramp_read_kept[r][l];
         track_read_when[r][l] = settle_ramp_read_kept_when[r][l];
+        track_read_code[r][l] = settle_ramp_read_kept_code[r][l];
+        track_read_centre[r][l] = settle_ramp_read_kept_centre[r][l];
       end
     end
   endfunction
@@ -36,6 +43,8 @@
       for (int l = 0; l < LANES; l++) begin
         track_write_worst[r][l] = 0.0;
         track_write_when[r][l] = 0;
+        track_write_code[r][l] = 0;
+        track_write_centre[r][l] = 0.0;
       end
     end
   endfunction
@@ -64,7 +73,7 @@
     int eye_lanes;
     real read_worst;
     real write_worst;
-    real read_rate;
+    string rates;
     bit settled;
 
     pick = new(longint'(channel) * 31 + 7);
@@ -143,11 +152,11 @@
     while (cycle < restart_ramp_handoff + longint'(RESTART_RAMP_OBSERVE)) @(posedge clk);
     settle_ramp_keep_reads();
     while (cycle < write_from + longint'(RESTART_RAMP_OBSERVE)) @(posedge clk);
-    track_sampling = 0;
+    track_span_end();
     hold_eye_on = 0;
     lag_on = 0;
     settle_ramp_restore_reads();
-    read_rate = ramp_read_rate(cycle - restart_ramp_handoff);
+    rates = track_rate_check(what);
     track_report(what, TRACK_TOLERANCE, read_worst, write_worst, over);
     track_profile(what);
     ramp_headroom_check(what, SETTLE_RAMP_HEADROOM);
@@ -156,13 +165,14 @@
     eye_misses = hold_eye_misses - eye_misses;
     eye_lanes = hold_eye_lanes - eye_lanes;
     failed = errors != errors_before;
-    line = $sformatf("channel %0d: grid %0d clocks after settle start, TRK_STATUS state 2 read %0d clocks after it, settle %0d clocks, SETTLE_OK %0d, at hand-off read %0.2f write %0.2f, then worst read %0.2f, write %0.2f from the first tracking window %0d clocks after hand-off (%0d over), eye use read %0.2f write %0.2f (%0d samples of %0d lanes out), over settle read %0.2f write %0.2f against the channel, %0.3f controller reads per clock per rank, %s, %s",
+    line = $sformatf("channel %0d: grid %0d clocks after settle start, TRK_STATUS state 2 read %0d clocks after it, settle %0d clocks, SETTLE_OK %0d, at hand-off read %0.2f write %0.2f, then worst read %0.2f, write %0.2f from the first tracking window %0d clocks after hand-off (%0d over), eye use read %0.2f write %0.2f (%0d samples of %0d lanes out), over settle read %0.2f write %0.2f against the channel, %s, %s, %s, %s, %s",
                      channel, phase, settle_seen - settle_start,
                      restart_ramp_handoff - settle_start, settled,
                      restart_ramp_handoff_read, restart_ramp_handoff_write, read_worst, write_worst,
                      write_from - restart_ramp_handoff, over, hold_eye_read_worst,
                      hold_eye_write_worst, eye_misses, eye_lanes, restart_ramp_gap_read,
-                     restart_ramp_gap_write, read_rate, lag_text(), failed ? "FAILED" : "passed");
+                     restart_ramp_gap_write, rates, track_grant_text(), lag_text(),
+                     track_age_text(), failed ? "FAILED" : "passed");
     $display("%s: %s", name, line);
   endtask
 
@@ -179,7 +189,7 @@
     else if (jitter == 1) channels = SETTLE_RAMP_ONE_STEP_CHANNELS;
     else channels = SETTLE_RAMP_CHANNELS;
     first = (jitter == 1) ? SETTLE_RAMP_ONE_STEP_FIRST : SETTLE_RAMP_FIRST;
-    void'($value$plusargs("CHANNELS=%d", channels));
+    channels = ramp_channel_count(name, channels);
     void'($value$plusargs("FIRST_CHANNEL=%d", first));
     max_cycles = cycle + longint'(channels) * SETTLE_RAMP_CHANNEL_CLOCKS + 1_000_000;
     ramp_print_all(channels);
@@ -197,9 +207,9 @@
       summary = {summary, " ", line, ";"};
       if (failed) failures++;
     end
-    ver_note = $sformatf("ramp of one step per 4,000 clocks and grants every %0d clocks from the start of the program's settle, jitter %0d, eyes %0.2f to %0.2f UI, %0d of %0d channels failed:%s %s",
+    ver_note = $sformatf("ramp of one step per 4,000 clocks and grants every %0d clocks from the start of the program's settle, jitter %0d, eyes %0.2f to %0.2f UI, %0d of %0d channels failed:%s",
                          RAMP_GRID, jitter, PROBE_EYE_MIN, PROBE_EYE_MAX, failures, channels,
-                         summary, track_age_text());
+                         summary);
   endtask
 
   // The restart and settle ramp tests one after another, a few channels each.

@@ -23,6 +23,10 @@
   real track_write_worst[RANKS][LANES];
   longint unsigned track_read_when[RANKS][LANES];
   longint unsigned track_write_when[RANKS][LANES];
+  int track_read_code[RANKS][LANES];
+  int track_write_code[RANKS][LANES];
+  real track_read_centre[RANKS][LANES];
+  real track_write_centre[RANKS][LANES];
   bit track_sampling = 0;
   int track_samples = 0;
   int track_windows = 0;
@@ -35,6 +39,30 @@
   real track_profile_read[$];
   real track_profile_write[$];
   bit track_watch_running = 0;
+
+  // controller reads per rank and grant lateness on the grid
+  localparam real TRACK_READ_RATE_MIN = 0.03;
+  localparam real TRACK_READ_RATE_MAX = 0.05;
+  localparam int TRACK_GRANT_LATE_MAX = 64;
+  longint track_rank_reads[RANKS];
+  bit track_late_check_on = 1;
+  int track_grid_grants = 0;
+  longint track_grant_late_worst = 0;
+  longint unsigned track_grant_late_when = 0;
+  int track_grant_late_misses = 0;
+  int track_grant_grid_asked = 0;
+  longint unsigned track_grant_origin_asked = 0;
+  longint unsigned track_stop_cleared = 0;
+
+  // two-step limit of tracking windows, from the ports
+  int track_limit_rd[RANKS][LANES];
+  int track_limit_wr[RANKS][LANES];
+  bit track_limit_exempt[2][RANKS][LANES];
+  bit track_limit_open = 0;
+  longint unsigned track_limit_opened = 0;
+  longint unsigned track_limit_due = 0;
+  int track_limit_windows = 0;
+  int track_limit_misses = 0;
   int track_training_windows = 0;
   int track_tracking_windows = 0;
   longint unsigned track_training_end = 0;
@@ -93,6 +121,8 @@
   real track_write_base[RANKS];
   bit track_refs_valid = 0;
   real track_step_drift[$];
+  typedef real track_centres_t[RANKS][LANES];
+  track_centres_t track_step_centres[$];
 
   function automatic real track_read_expected(int rank, int lane);
     int latency_used;
@@ -123,8 +153,16 @@
         track_write_worst[r][l] = 0.0;
         track_read_when[r][l] = 0;
         track_write_when[r][l] = 0;
+        track_read_code[r][l] = 0;
+        track_write_code[r][l] = 0;
+        track_read_centre[r][l] = 0.0;
+        track_write_centre[r][l] = 0.0;
       end
+      track_rank_reads[r] = 0;
     end
+    track_grid_grants = 0;
+    track_grant_late_worst = 0;
+    track_grant_late_when = 0;
     track_samples = 0;
     track_windows = 0;
     track_blind_reads = 0;
@@ -154,15 +192,107 @@
         if (real_abs(error) > real_abs(track_read_worst[r][l])) begin
           track_read_worst[r][l] = error;
           track_read_when[r][l] = cycle;
+          track_read_code[r][l] = port_rd(r, l);
+          track_read_centre[r][l] = track_read_expected(r, l);
         end
         error = track_write_error(r, l);
         track_profile_write[bin] = worse(track_profile_write[bin], error);
         if (real_abs(error) > real_abs(track_write_worst[r][l])) begin
           track_write_worst[r][l] = error;
           track_write_when[r][l] = cycle;
+          track_write_code[r][l] = port_wr(r, l);
+          track_write_centre[r][l] = track_write_expected(r, l);
         end
       end
     end
+  endfunction
+
+  // last sample of a check span
+  function automatic void track_span_end();
+    if (track_sampling) track_sample();
+    track_sampling = 0;
+  endfunction
+
+  // A tracking window moves no read or write code by more than two steps, except
+  // a code that the test itself writes through the code window.
+  function automatic void track_limit_take();
+    track_limit_open = 1;
+    track_limit_due = 0;
+    track_limit_opened = cycle;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        track_limit_rd[r][l] = port_rd(r, l);
+        track_limit_wr[r][l] = port_wr(r, l);
+      end
+    end
+  endfunction
+
+  function automatic void track_limit_compare();
+    int code;
+    int opening;
+    track_limit_open = 0;
+    track_limit_due = 0;
+    track_limit_windows++;
+    for (int k = 0; k < 2; k++) begin
+      for (int r = 0; r < RANKS; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          if (track_limit_exempt[k][r][l]) continue;
+          code = (k == 0) ? port_rd(r, l) : port_wr(r, l);
+          opening = (k == 0) ? track_limit_rd[r][l] : track_limit_wr[r][l];
+          if (abs_int(code - opening) <= 2) continue;
+          track_limit_misses++;
+          if (track_limit_misses <= 8)
+            tb_error($sformatf("tracking window opened at clock %0d: rank %0d lane %0d %s code moved from %0d to %0d, more than two steps",
+                               track_limit_opened, r, l, (k == 0) ? "read" : "write", opening,
+                               code));
+        end
+      end
+    end
+  endfunction
+
+  // Lateness of a grant after the last slot of the grid that was set when its
+  // request rose. A grid set while a request waits is not measured.
+  function automatic void track_grant_check();
+    longint unsigned slot;
+    longint late;
+    if (track_grant_grid_asked == 0 || ctrl.grant_grid != track_grant_grid_asked ||
+        ctrl.grant_origin != track_grant_origin_asked || cycle < ctrl.grant_origin)
+      return;
+    slot = ctrl.grant_origin + ((cycle - ctrl.grant_origin) / longint'(ctrl.grant_grid)) *
+           longint'(ctrl.grant_grid);
+    late = longint'(cycle - slot);
+    track_grid_grants++;
+    if (late > track_grant_late_worst) begin
+      track_grant_late_worst = late;
+      track_grant_late_when = cycle;
+    end
+    if (late <= longint'(TRACK_GRANT_LATE_MAX) || !track_late_check_on) return;
+    track_grant_late_misses++;
+    if (track_grant_late_misses <= 8)
+      tb_error($sformatf("grant %0d clocks after its slot of clock %0d on the %0d-clock grid, limit %0d",
+                         late, slot, ctrl.grant_grid, TRACK_GRANT_LATE_MAX));
+  endfunction
+
+  function automatic string track_grant_text();
+    return $sformatf("%0d grants on the grid, the latest %0d clocks after its slot",
+                     track_grid_grants, track_grant_late_worst);
+  endfunction
+
+  // controller reads per clock of each rank since the span began
+  function automatic string track_rate_check(string what);
+    string text;
+    real rate;
+    longint unsigned clocks;
+    clocks = cycle - track_sample_start;
+    text = "controller reads per clock";
+    for (int r = 0; r < RANKS; r++) begin
+      rate = (clocks == 0) ? 0.0 : real'(track_rank_reads[r]) / real'(clocks);
+      text = {text, $sformatf(" %0.3f (rank %0d)", rate, r)};
+      if (rate < TRACK_READ_RATE_MIN || rate > TRACK_READ_RATE_MAX)
+        tb_error($sformatf("%s: rank %0d took %0.3f controller reads per clock over %0d clocks, expected %0.2f to %0.2f",
+                           what, r, rate, clocks, TRACK_READ_RATE_MIN, TRACK_READ_RATE_MAX));
+    end
+    return text;
   endfunction
 
   // The first lane of a group carries its MRR count, so note every oscillator read
@@ -426,11 +556,34 @@
                          what, track_count_age_when, track_count_age_worst, track_count_age_limit));
   endfunction
 
+  // ages, step moves and grant misses of one channel
+  function automatic void track_channel_clear();
+    for (int r = 0; r < RANKS; r++) begin
+      track_count_start[r] = 0;
+      track_count_stand[r] = 0;
+      track_count_next[r] = 0;
+      track_count_from[r] = 0;
+    end
+    track_set_start = 0;
+    track_set_longest = 0;
+    track_target_age_worst = 0;
+    track_count_age_worst = 0;
+    track_count_age_when = 0;
+    track_age_windows = 0;
+    track_age_misses = 0;
+    track_limit_open = 0;
+    track_limit_due = 0;
+    track_limit_windows = 0;
+    track_limit_misses = 0;
+    track_grant_late_misses = 0;
+    track_refs_valid = 0;
+  endfunction
+
   function automatic string track_age_text();
-    return $sformatf("%0d windows with oldest count %0d clocks (limit %0d, longest set %0d) and oldest applied read target %0d clocks (limit %0d), %0d over",
+    return $sformatf("%0d windows with oldest count %0d clocks (limit %0d, longest set %0d) and oldest applied read target %0d clocks (limit %0d), %0d over, %0d tracking windows held to two steps a code, %0d codes over",
                      track_age_windows, track_count_age_worst, track_count_age_limit,
                      track_set_longest, track_target_age_worst, track_target_age_limit,
-                     track_age_misses);
+                     track_age_misses, track_limit_windows, track_limit_misses);
   endfunction
 
   // Targets lead the centre by TRK_PRED.LEAD clocks of drift, so the first window
@@ -470,10 +623,21 @@
         busy_q = 0;
         tracking_run_q = 0;
         request_q = 0;
+        track_limit_open = 0;
+        track_limit_due = 0;
         continue;
       end
-      if (dut.evt.busy && !busy_q) track_step_drift.delete();
-      if (dut.evt.step_end) track_step_drift.push_back(chan.wr_drift(cycle));
+      if (dut.evt.busy && !busy_q) begin
+        track_step_drift.delete();
+        track_step_centres.delete();
+      end
+      if (dut.evt.step_end) begin
+        track_centres_t centres;
+        track_step_drift.push_back(chan.wr_drift(cycle));
+        for (int r = 0; r < RANKS; r++)
+          for (int l = 0; l < LANES; l++) centres[r][l] = chan.true_wr_centre(r, l, cycle);
+        track_step_centres.push_back(centres);
+      end
       busy_q = dut.evt.busy;
 
       // tracking run and its first request
@@ -485,6 +649,10 @@
       tracking_run_q = dut.evt.tracking && !dut.evt.busy;
       if (tracking_run_q && phyupd_req && !request_q && phyupd_type == 2'd1 && track_run_request == 0)
         track_run_request = cycle;
+      if (phyupd_req && !request_q) begin
+        track_grant_grid_asked = ctrl.grant_grid;
+        track_grant_origin_asked = ctrl.grant_origin;
+      end
       request_q = phyupd_req;
       if (window_q && tracking_q && track_age_on) track_target_applied();
       if (dut.shw_trk.valid && dut.shw_trk.ready) begin
@@ -495,8 +663,17 @@
       if (window_q && !(phyupd_req && phyupd_ack) && tracking_q) begin
         if (track_first_armed) track_first_window();
         if (track_fair_on) track_fair_close();
+        if (track_limit_open) track_limit_due = cycle + 2;
       end
+
+      // A code changes up to a clock after the last clock of its window.
+      if (track_limit_open && track_limit_due != 0 && cycle >= track_limit_due)
+        track_limit_compare();
       if (phyupd_req && phyupd_ack && !window_q) begin
+        if (track_limit_open) track_limit_compare();
+        if (track_sampling) track_sample();
+        track_grant_check();
+        if (phyupd_type == 2'd1) track_limit_take();
         tracking_q = (phyupd_type == 2'd1);
         if (phyupd_type == 2'd0) track_training_windows++;
         else track_tracking_windows++;
@@ -513,8 +690,10 @@
         track_window_last = cycle;
       end
       window_q = phyupd_req && phyupd_ack;
-      if (track_sampling && mem_cmd.valid && !mem_cmd.injected && mem_cmd.kind == CMD_RD)
+      if (track_sampling && mem_cmd.valid && !mem_cmd.injected && mem_cmd.kind == CMD_RD) begin
         track_own_reads++;
+        if (int'(mem_cmd.rank) < RANKS) track_rank_reads[mem_cmd.rank]++;
+      end
       if (track_sampling && cycle % longint'(TRACK_SAMPLE) == 0) track_sample();
     end
   endtask
@@ -550,13 +729,15 @@
         write_worst = worse(write_worst, track_write_worst[r][l]);
         if (real_abs(track_read_worst[r][l]) > real'(tolerance)) begin
           over++;
-          tb_error($sformatf("%s rank %0d lane %0d: read error %0.2f at clock %0d, limit %0d", what,
-                             r, l, track_read_worst[r][l], track_read_when[r][l], tolerance));
+          tb_error($sformatf("%s rank %0d lane %0d: read error %0.2f at clock %0d with code %0d and centre %0.2f, limit %0d",
+                             what, r, l, track_read_worst[r][l], track_read_when[r][l],
+                             track_read_code[r][l], track_read_centre[r][l], tolerance));
         end
         if (real_abs(track_write_worst[r][l]) > real'(tolerance)) begin
           over++;
-          tb_error($sformatf("%s rank %0d lane %0d: write error %0.2f at clock %0d, limit %0d",
-                             what, r, l, track_write_worst[r][l], track_write_when[r][l], tolerance));
+          tb_error($sformatf("%s rank %0d lane %0d: write error %0.2f at clock %0d with code %0d and centre %0.2f, limit %0d",
+                             what, r, l, track_write_worst[r][l], track_write_when[r][l],
+                             track_write_code[r][l], track_write_centre[r][l], tolerance));
         end
       end
     end
@@ -700,15 +881,10 @@
     int centre;
     int status;
     int index;
+    real trained;
     for (int r = 0; r < RANKS; r++) begin
       ver_read(REG_LATENCY + 16'(4 * r), word);
       track_latency[r] = int'(word[9:0]);
-      for (int l = 0; l < LANES; l++) begin
-        ver_result(r, 1, l, left, right, centre, status);
-        track_write_trained[r][l] = centre;
-        if (status != gly_ref_pkg::RES_CENTRED)
-          tb_error($sformatf("%s: rank %0d lane %0d write result status %0d", what, r, l, status));
-      end
       index = r * entries + entries - 1;
       if (index < track_step_drift.size()) begin
         track_write_base[r] = track_step_drift[index];
@@ -716,6 +892,23 @@
         track_write_base[r] = chan.wr_drift(cycle);
         tb_error($sformatf("%s: %0d step ends seen, rank %0d write eye missing", what,
                            track_step_drift.size(), r));
+      end
+
+      // The reference is the trained centre, so it must meet the write centring
+      // target against the channel as it was at the end of the rank's write eye.
+      // A test may shift the channel after that, so the centre is not taken now.
+      for (int l = 0; l < LANES; l++) begin
+        ver_result(r, 1, l, left, right, centre, status);
+        track_write_trained[r][l] = centre;
+        if (status != gly_ref_pkg::RES_CENTRED) begin
+          tb_error($sformatf("%s: rank %0d lane %0d write result status %0d", what, r, l, status));
+          continue;
+        end
+        if (chan.dead[r][l] || index >= track_step_centres.size()) continue;
+        trained = track_step_centres[index][r][l];
+        if (real_abs(real'(centre) - trained) > real'(WRITE_TOLERANCE))
+          tb_error($sformatf("%s: rank %0d lane %0d write RESULT.CENTRE %0d, channel centre %0.2f at its write eye, limit %0d",
+                             what, r, l, centre, trained, WRITE_TOLERANCE));
       end
     end
     track_refs_valid = 1;
@@ -783,6 +976,7 @@
     ver_read(REG_CTRL, word);
     ver_write(REG_CTRL, word & ~32'h0000_000F);
     start = cycle;
+    track_stop_cleared = start;
     do begin
       ver_read(REG_STATUS, word);
       if (cycle - start > longint'(TRACK_STOP_BOUND)) begin
@@ -800,7 +994,7 @@
     longint stop_clocks;
     real read_worst;
     real write_worst;
-    real read_rate;
+    string rates;
     real handoff_read;
     real handoff_write;
     real channel_write;
@@ -846,7 +1040,7 @@
     track_clear();
     track_sampling = 1;
     wait_clocks(TRACK_CLOCKS);
-    track_sampling = 0;
+    track_span_end();
     lag_on = 0;
 
     track_report(name, TRACK_TOLERANCE, read_worst, write_worst, over);
@@ -860,14 +1054,14 @@
     if (track_window_gap > longint'(TRACK_GRANT_PERIOD))
       tb_error($sformatf("%s: tracking windows %0d clocks apart, the ramp outruns two steps per window",
                          name, track_window_gap));
-    read_rate = real'(track_own_reads) / real'(TRACK_CLOCKS) / real'(RANKS);
+    rates = track_rate_check(name);
     track_profile(name);
     track_stop(name, stop_clocks);
-    ver_note = $sformatf("jitter %0d, %0d clocks of ramp, worst read error %0.2f, worst write error %0.2f against the trained centre and drift (limit %0d), %0d lanes over, write %0.2f against the channel at the end, at hand-off %0.2f and %0.2f, %0d windows at most %0d clocks apart, the first %0d clocks after hand-off, %s, %s, %0.3f controller reads per clock per rank, training %0d clocks, stop %0d clocks",
+    ver_note = $sformatf("jitter %0d, %0d clocks of ramp, worst read error %0.2f, worst write error %0.2f against the trained centre and drift (limit %0d), %0d lanes over, write %0.2f against the channel at the end, at hand-off %0.2f and %0.2f, %0d windows at most %0d clocks apart, the first %0d clocks after hand-off, %s, %s, %s, %s, training %0d clocks, stop %0d clocks",
                          jitter, TRACK_CLOCKS, read_worst, write_worst, TRACK_TOLERANCE, over,
                          channel_write, handoff_read, handoff_write, track_windows,
                          track_window_gap, track_window_first, track_age_text(), lag_text(),
-                         read_rate, clocks, stop_clocks);
+                         rates, track_grant_text(), clocks, stop_clocks);
   endtask
 
   // centres next to UI boundaries
@@ -908,7 +1102,7 @@
     track_clear();
     track_sampling = 1;
     wait_clocks(40_000);
-    track_sampling = 0;
+    track_span_end();
 
     track_report("track_carry", TRACK_TOLERANCE, read_worst, write_worst, over);
     crossed = 0;
@@ -1121,7 +1315,7 @@
     track_clear();
     track_sampling = 1;
     wait_clocks(40_000);
-    track_sampling = 0;
+    track_span_end();
     first_misses = through ? track_first_check(name, first_read, first_write) : 0;
     track_report(name, TRACK_TOLERANCE, tracked_read, tracked_write, over);
     track_stop(name, stop_clocks);
@@ -1200,7 +1394,7 @@
     track_clear();
     track_sampling = 1;
     wait_clocks(40_000);
-    track_sampling = 0;
+    track_span_end();
     track_report("track_stop before", TRACK_TOLERANCE, read_worst, write_worst, over);
 
     // codes frozen while stopped under the ramp
@@ -1230,7 +1424,7 @@
     track_clear();
     track_sampling = 1;
     wait_clocks(60_000);
-    track_sampling = 0;
+    track_span_end();
     first_misses = track_first_check("track_stop restart", first_read, first_write);
     track_report("track_stop after", TRACK_TOLERANCE, resumed_read, resumed_write, over);
     track_stop("track_stop again", stop_clocks);
@@ -1301,7 +1495,7 @@
     track_clear();
     track_sampling = 1;
     wait_clocks(24_000);
-    track_sampling = 0;
+    track_span_end();
     track_report("track_osc_bound", TRACK_TOLERANCE, read_worst, write_worst, over);
     track_stop("track_osc_bound", stop_clocks);
     ver_note = $sformatf("count %0d on rank 0 group %0d latched at clock %0d, %0d write codes moved, report 0x%08h, then under a write ramp worst read %0.2f write %0.2f, %s",
@@ -1530,7 +1724,7 @@
     track_clear();
     track_sampling = 1;
     wait_clocks(30_000);
-    track_sampling = 0;
+    track_span_end();
     track_report("track_reset rerun", TRACK_TOLERANCE, read_worst, write_worst, over);
     track_stop("track_reset", stop_clocks);
     ver_note = $sformatf("reset inside a tracking window, first access after %0d waits, %0d codes off reset, rerun worst read %0.2f write %0.2f",
@@ -1622,6 +1816,7 @@
     ver_read(REG_STATUS, word);
     if (err && word[1]) refused++;
     else tb_error($sformatf("track_apb: START while tracking err %0d, STATUS 0x%08h", err, word));
+    track_limit_exempt[0][0][5] = 1;
     ver_write_err(gly_ref_pkg::code_address(0, 0, 5), 32'(CODE_TOP / 3), err);
     if (err) refused++;
     else tb_error("track_apb: code window write accepted while tracking");
