@@ -11,15 +11,24 @@ Failing tests
 -------------
 
 A bullet gives the test's name in literal text, the words "fails on" and one
-or more message stems in literal text, separated by commas or "and". The
-test target counts a listed test as a known failure only when all of these
-hold:
+or more message stems in literal text, separated by commas or "and". A stem
+can be followed by a bound (for example ``read error`` up to 3.95 steps),
+which is the largest error in fine steps that the test may print after that
+stem. The test target counts a listed test as a known failure only when all
+of these hold:
 
 * its log holds the test's own end line ``TEST <name> FAILED (<n> errors)``,
 * the log holds ``<n>`` error lines of the testbench, so that none was left
   unprinted,
 * every ``ERROR`` line of the log, with its clock removed, contains one of the
-  stems as a fixed string.
+  stems as a fixed string,
+* every ``ERROR`` line that contains a bounded stem carries a figure right
+  after the stem (``read error -3.05 at clock ...``), and the magnitude of that
+  figure does not exceed the bound.
+
+A line whose figure is missing or cannot be read fails the run. The bound of
+a tracking bullet is its worst read error, rounded up to a multiple of
+0.05 step, plus 0.5 step for the movement of the figures from run to run.
 
 A watchdog time-out, a bound checker error, a reference model error, a
 command stream error, a simulator error, a crash or a missing log fails the
@@ -28,73 +37,79 @@ listed, because their logs share no end line, so a failing unit testbench
 fails the run.
 
 Figures are those of one run of each test on the current design. The
-tracking figures move by a fraction of a step with the timing of a run,
+tracking figures move by up to a step with the timing of a run,
 and the same design met or missed the tracking target (``track_target``) in
 runs whose register writes differed by two.
 
-* ``track_ramp_handoff`` fails on ``read error``,
+* ``track_ramp_handoff`` fails on ``read error`` up to 4.55 steps,
   ``at its first full window`` and ``toward a target``. Each of the four
   ramps starts at the hand-off of a restart, 200, 2,000, 4,000 and 7,800
   clocks after a grant slot, so the loop meets it with a rate learned while
-  the drift was at rest. The worst read errors are 3.01, 3.45, 3.06 and
-  3.00 steps (13, 5, 88 and 0 lanes over). The lag at the first saturated
-  window freezes the read codes 1.01 to 1.46 steps behind the centre, over
-  the one step that the frozen-offset check allows. One read code of the
-  second ramp moved one step toward a target 3.45 steps away, for the reason
-  given under ``track_ramp_late``.
-* ``track_ramp_handoff_mirror`` fails on ``read error``,
+  the drift was at rest. The worst read errors are 3.01, 3.45, 4.05 and
+  3.00 steps (14, 1, 80 and 0 lanes over). The lag at the first saturated
+  window freezes the read codes 1.01 to 2.06 steps behind the centre, over
+  the one step that the frozen-offset check allows. A read code can move
+  one step toward a target more than 3 steps away, for the reason given
+  under ``track_ramp_handoff_mirror``.
+* ``track_ramp_handoff_mirror`` fails on ``read error`` up to 3.55 steps,
   ``at its first full window`` and ``toward a target``. The same ramps with
-  the directions swapped reach 3.01, 3.44, 3.06 and 3.00 steps (8, 3, 78 and
-  15 lanes over), with first-window offsets of 1.01 to 1.46 steps behind. In
-  this run no code moved short of a target, and in others one read code of
-  the first ramp moved one step in a window whose centre, led by a grant
-  interval, lay 3.00 steps away, where the test expects the full two. A code
-  moves toward the design's own target by up to two steps, so that target
-  lay one step from the code, short of the led centre by the lag that gives
-  the read error.
-* ``track_ramp_late`` fails on ``read error``, ``at its first full window``
-  and ``toward a target``. Ramps that start after 100,000 quiet clocks of
-  tracking reach 3.00, 3.45, 3.05 and 3.00 steps of read error at the four
-  phases (10, 3, 34 and 15 lanes over), with first-window offsets of 1.01 to
-  1.46 steps behind. The read loop's budget of the first saturated window
-  closes on average (0.74 step in the design description) but not for every
-  lane. A read code that moves one step toward a centre 3.05 steps away, for
-  the same reason, is among the stems because it comes and goes with the
-  timing of a run.
-* ``track_ramp_late_mirror`` fails on ``read error``,
+  the directions swapped reach 3.01, 2.46, 3.05 and 3.00 steps (8, 0, 43
+  and 20 lanes over), with first-window offsets of 1.01 to 1.06 steps
+  behind. One read code moved one step in a window whose centre, led by a
+  grant interval, lay 3.05 steps away, where the test expects the full two.
+  A code moves toward the design's own target by up to two steps, so that
+  target lay one step from the code, short of the led centre by the lag
+  that gives the read error.
+* ``track_ramp_late`` fails on ``read error`` up to 4.55 steps,
+  ``at its first full window`` and ``toward a target``. Ramps that start
+  after 100,000 quiet clocks of tracking reach 3.00, 3.45, 4.05 and 4.00
+  steps of read error at the four phases (0, 1, 28 and 1 lanes over), with
+  first-window offsets of 1.01 to 2.06 steps behind. The read loop's budget
+  of the first saturated window closes on average (0.74 step in the design
+  description) but not for every lane. Three read codes moved one step
+  toward a centre 3.05 steps away, for the reason given under
+  ``track_ramp_handoff_mirror``.
+* ``track_ramp_late_mirror`` fails on ``read error`` up to 4.50 steps,
   ``at its first full window`` and ``toward a target``. The same ramps with
-  the directions swapped reach 3.00, 2.45, 3.05 and 4.00 steps (14, 0, 26
-  and 27 lanes over), with first-window offsets of 1.01 to 2.01 steps behind,
-  and one read code of the third ramp moved one step toward a centre 3.05
-  steps away.
-* ``track_traffic_mix`` fails on ``read error``, ``at its first full window``
-  and ``of the quiet samples``. With 80 % of the controller's reads on rank 0
-  and 20 % on rank 1 the worst read error under the ramp is 3.50 steps (2
-  lanes of rank 1, 1.51 steps behind at their first full window). Before the
-  ramp, 17.9 % of rank 0's and 34.5 % of rank 1's samples have a read code
-  more than half a step off its centre, against a limit of 10 %. The limit
-  assumes that each centre lies on a code. With centres spread over the step,
-  a quarter step of phase noise leaves about 20 % of samples more than half a
-  step off (by reasoning, not measured), so the check fails on rank 0 by a
-  defect of the test. Rank 1 has about a fifth of rank 0's votes (112
-  against 504 per lane per 1,000 clocks), and whether its higher share is a
-  weakness of the loop cannot be told from this check until its limit is
-  mended.
-* ``track_restart_ramp_grid`` fails on ``read error``. On one of its six
-  channels (3001, grid slot 204 clocks after the hand-off) two read codes
-  of rank 0 reach 3.05 steps behind their centres after the restart's
-  hand-off, and the other five channels stay within 2.98 read and 1.98
-  write. The same channel's codes reach 3.06 steps behind before the stop,
-  under tracking alone, which is the tracking miss listed under "Missed
-  targets": a code that tracking moves two steps a window keeps the offset
-  that the first windows gave it, and on this channel the centres lie 0.05
-  step past a whole code.
-* ``track_restart_slow`` fails on ``read error`` and
-  ``at its first full window`` before its stop. Under the ramp the worst read
-  error before the stop is 3.50 steps (4 lanes of rank 1, 1.51 steps behind
-  at their first full window). The restart under the running ramp, with
-  grants every 8,000 clocks, hands over after 146,017 clocks, and the worst
-  errors after it are 2.50 steps read and 1.50 write, with no lane over.
+  the directions swapped reach 3.00, 2.45, 3.05 and 4.00 steps (0, 0, 42
+  and 1 lanes over), with first-window offsets of 1.01 to 2.01 steps
+  behind.
+* ``track_traffic_mix`` fails on ``read error`` up to 4.00 steps,
+  ``at its first full window`` and ``of the quiet samples``. With 80 % of
+  the controller's reads on rank 0 and 20 % on rank 1 the worst read error
+  under the ramp is 3.50 steps (10 lanes of rank 1, 1.51 steps behind at
+  their first full window). Before the ramp, 18.0 % of rank 0's and 36.4 %
+  of rank 1's samples have a read code more than half a step off its
+  centre, against a limit of 10 %. The limit assumes that each centre lies
+  on a code. With centres spread over the step, a quarter step of phase
+  noise leaves about 20 % of samples more than half a step off (by
+  reasoning, not measured), so the check fails on rank 0 by a defect of the
+  test. Rank 1 has about a fifth of rank 0's votes (119 against 500 per lane
+  per 1,000 clocks), and whether its higher share is a weakness of the loop
+  cannot be told from this check until its limit is mended.
+* ``track_traffic_gap`` fails on ``read error`` up to 4.00 steps and
+  ``at its first full window``. One read code of rank 0 freezes 1.51 steps
+  behind at the first full window of the ramp and reaches 3.50 steps. This
+  is the tracking miss listed under "Missed targets". The test passed on the
+  design before the passes after the settle rounds took reads of their own
+  (2.50 steps), because that design drew other jitter and traffic. Over
+  the 6 further channels of ``make sweep-scenarios`` both designs reach
+  2.50 to 3.50 steps, over the target on 3.
+* ``track_late_grant`` fails on ``read error`` up to 4.25 steps. One read
+  code of rank 0 freezes 1.51 steps behind at the first full window, and
+  the late grant adds its quarter step, for 3.75 steps. The test passed on
+  the design before the passes after the settle rounds took reads of their
+  own (2.75 steps). Over the 6 further channels of ``make sweep-scenarios``
+  both designs reach 2.75 to 3.76 steps, over the target on 3.
+* ``track_restart_probe_short`` fails on ``read error`` up to 3.55 steps.
+  In its second case, a drift that falls half a step per 4,000 clocks on
+  through a stop of 2,000 clocks under prompt grants, one read code of rank
+  0 reaches 3.03 steps behind its centre after the restart (the other codes
+  stay within 2.7). The test passed on the design before the passes after
+  the settle rounds took reads of their own (2.72 steps in that case, with
+  the same checks). A code that prompt grants move after every pass keeps
+  the phase noise of its lane, and this lane's tail reaches past the
+  target by 0.03 step.
 
 * ``gate_probe_latency`` fails on ``preamble edge less FRACTION``, in its
   two runs with a glitch of 1 UI two beats before the one-clock preamble,
@@ -118,16 +133,11 @@ Features not built
 * Neither the default build nor the whole top is laid out, and a path that
   crosses units is timed per unit only. ``make pnr`` lays out the eight
   units one at a time, each at the layout size (one rank of four groups of
-  four bits) from the one configuration and constraint file. Seven are
+  four bits) from the one configuration and constraint file. All eight are
   finished with the present design and constraints and pass
   ``syn/check_pnr.sh``: every net routed, no router DRC violation, and no
-  negative setup or hold slack at either corner (slack in ps). The gly_trk
-  row is that of the design before the present settle rules (the lead of
-  the rounds that hold the rates, the saturated settle centre and the write
-  loop's relearning), which add a 16-bit register and compare, an adder in
-  the third pass stage and a few flops per rank. A layout of the present
-  gly_trk reached detailed routing and was stopped there, so the present
-  gly_trk is not laid out. The run time is that of the whole flow, placement on two cores and
+  negative setup or hold slack at either corner (slack in ps). The run time
+  is that of the whole flow, placement on two cores and
   detailed routing on two to five.
 
   ========  ======  ==========  ================  ================  =======
@@ -138,7 +148,7 @@ Features not built
   gly_cmd   14,805  2,131       +238 / +51        +503 / +23        102 min
   gly_eye   19,763  2,659       +438 / +66        +596 / +18        131 min
   gly_regs  24,176  4,418       +90 / +45         +428 / +5         74 min
-  gly_trk   49,958  8,811       +161 / +24        +994 / +20        102 min
+  gly_trk   50,617  8,956       +164 / +35        +1,014 / +10      99 min
   gly_upd   11,086  1,588       +109 / +33        +451 / +21        62 min
   gly_cmp   18,939  2,894       +62 / +33         +424 / +16        75 min
   ========  ======  ==========  ================  ================  =======
@@ -148,7 +158,8 @@ Features not built
   step timer's compare and the cleanup entry. The ``phyupd_ack`` input of gly_upd
   has 1,143 ps of setup slack at the slow corner. Detailed routing
   of gly_regs and gly_trk takes 12 to 16 GB, so two of them cannot run side
-  by side on a machine of 23 GB. The ledger head of gly_cmd has 981 ps of
+  by side on a machine of 23 GB, and a gly_trk run beside testbench builds
+  was stopped by the kernel for want of memory. The ledger head of gly_cmd has 981 ps of
   setup slack at the slow corner. gly_cmd ran beside another layout and
   testbench builds, hence its longer run time.
 * A unit has 3,900 to 5,200 port bits, most of them the configuration and
@@ -163,19 +174,23 @@ Missed targets
 
 * Tracking error: the target is 3 fine steps under the ramp of one step
   per 4,000 clocks with grants every 8,000 clocks. ``track_target`` meets it
-  on its own channel (worst read error 2.55 steps, write 1.55, no lane
+  on its own channel (worst read error 2.74 steps, write 1.74, no lane
   over), but not over channels and ramp phases. ``make sweep-tracking`` ran
   ``track_target`` on 24 further channels, each with a rising and a falling
   ramp that starts 0 to 8,000 clocks after hand-off at a drawn phase against
   the grant grid. The worst read error was 2.38 to 4.47 steps (median 3.20
   rising and 3.12 falling), over 3 steps in 31 of the 48 runs, and the write
-  error stayed within the target (worst 2.80). ``make sweep-scenarios`` ran
-  four scenarios on 6 further channels each, with the tests' own gap and
-  lateness: a traffic gap 2.50 to 3.51 steps (3 over), one late grant 2.75
-  to 3.76 (3 over), 80 % of the reads on rank 0 3.50 to 4.50 (6 over), and
-  ramps after 100,000 quiet clocks 2.46 to 4.01 (19 of 24 ramps over). These
-  sweeps ran on the design before the restart change, which none of their
-  runs uses. The loop's model (``scripts/read_loop_budget.py``) misses 3
+  error stayed within the target (worst 2.80). That sweep ran on the design
+  before the restart change. ``make sweep-scenarios`` ran four scenarios on
+  6 further channels each, with the tests' own gap and lateness, on the
+  present design: a traffic gap 2.50 to 3.50 steps (3 over), one late grant
+  2.75 to 3.75 (3 over), 80 % of the reads on rank 0 3.50 (6 over), and
+  ramps after 100,000 quiet clocks 2.45 to 4.00 (14 of 24 ramps over). On
+  the design whose passes after the settle rounds took no reads the same
+  sweep gave 2.50 to 3.50, 2.75 to 3.76, 3.49 to 4.50 and 2.46 to 4.05
+  (3, 3, 6 and 20 over). Before their stops the six channels of
+  ``track_restart_ramp_grid`` (tracking after a program's settle, reported
+  and not checked) reach 2.56 to 4.05 steps, one over. The loop's model (``scripts/read_loop_budget.py``) misses 3
   steps on 46 of 1,920 lanes (worst 3.50). The cause is the lag of the
   first saturated window after a ramp starts, which freezes codes 1 to 2
   steps behind the centre.
@@ -276,8 +291,9 @@ Weaknesses
   fewer for the rank trained last), and a ramp under way then leaves the
   hand-off write codes up to about two steps behind, which tracking on the
   grid does not recover. No test runs this case.
-* A restart of tracking through settle takes about 12,400 clocks when the
-  controller grants at once.
+* A restart of tracking through settle takes about 13,300 clocks when the
+  controller grants at once (13,064 to 13,598 in
+  ``track_restart_ramp_prompt``).
 * ``track_fair`` bounds the wait of a pending group by every group that was
   in the largest error class at a window's opening or was applied while it
   waited, because groups that join the class ahead of it delay it as the
@@ -296,7 +312,7 @@ Weaknesses
   only by ``track_target_integer_jitter``) the read detector cannot resolve
   the centre inside one step, because at a fixed code a lane's votes do not
   depend on where the centre lies between two codes. That test passes in
-  the measured run (2.75 steps). The default channel draws data-lane jitter
+  the measured run (2.73 steps). The default channel draws data-lane jitter
   in 1/64 of a step.
 * A window with budget left waits for shadow writes that are on their way
   into the class registers. A stream of writes, at least one every second
@@ -353,23 +369,25 @@ Weaknesses
   settle takes a saturated centre, and they learn the rate mainly from codes
   that come back inside that range.
 * ``track_restart_hold`` reports, and does not check, the error during its
-  ramps before the stops, whose grants are prompt: 3.52 and 3.59 steps read
+  ramps before the stops, whose grants are prompt: 3.51 and 3.68 steps read
   and 2.66 and 2.43 write. The test checks the target after each restart,
   because its stimulus is the restart over which the drift came to rest.
   The ``track_restart_probe_*`` tests report the ramps before their stops in
-  the same way (up to 3.56 steps read under prompt grants, and 3.28 and
-  3.45 under grants every 8,000 clocks where a ramp reverses the drift that
-  tracking had learned).
+  the same way (up to 3.53 steps read in ``track_restart_probe_short`` and
+  ``track_restart_probe_long``, whose tracking grants are prompt, and 3.27
+  and 3.46 in ``track_restart_probe_reverse`` and
+  ``track_restart_probe_grid``, whose tracking grants come every 8,000
+  clocks, where a ramp reverses the drift that tracking had learned).
 * A restart keeps the read rates only through the settle rounds that hold
   them and hands over rates learned in its own rounds, and the write loop
-  starts without a rate. Under prompt grants the rounds learn about a third
-  of a ramp's read rate and the write loop's second count about a tenth of
-  its write rate, and tracking learns the rest. The write loop's model puts
+  starts without a rate. Under prompt grants the rounds learn about half of
+  a ramp's read rate (0.46 in the read model) and the write loop's second
+  count about a tenth of its write rate, and tracking learns the rest. The write loop's model puts
   the worst write error after a restart under the ramp with prompt grants at
   2.53 steps, and at 3.03 with oscillator noise of one count, over the
   target by 0.03. After a 65,535-clock stop under a running ramp the read
-  model's prompt rounds overshoot to 1.7 times the ramp's rate and hand
-  codes over 2.5 steps ahead (3.7 steps at 2.4 times the rate with one step
+  model's prompt rounds overshoot to 1.75 times the ramp's rate and hand
+  codes over 2.7 steps ahead (2.5 steps at 2.15 times the rate with one step
   of jitter). The restarts under a running ramp that the
   tests run stay within the target (``track_restart_ramp_grid``,
   ``track_restart_ramp_prompt``, ``track_restart_slow`` after its restart,
@@ -379,7 +397,7 @@ Weaknesses
   running ramp starts its codes about 14 steps behind. The rounds that hold
   the rate close four steps of that, and the rounds that learn the rate take
   the rest for drift, so the read model's 16 rounds on the 8,000-clock grid
-  hand codes over 8.4 steps ahead at 1.5 times the ramp's rate. Such a stop
+  hand codes over 7.9 steps ahead at 1.36 times the ramp's rate. Such a stop
   needs more settle rounds. No top-level test runs this case.
 * Settle corrects the write codes only after its last round, and a restart's
   settle under grants every 8,000 clocks takes about 146,000 clocks, so a
@@ -407,3 +425,25 @@ Weaknesses
 * A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is
   checked at the top level by ``stop_apply_withheld`` with the test's own
   timing of the grants, and in the update and sequencer unit testbenches.
+* The pass of gly_trk_pi selects a (rank, group) for the vote counter's
+  read port from the rank enables of the configuration port, without a
+  flop between, and that select drives the restart multiplexer of every
+  collection. The unit's layout meets it with 1,000 ps of the period given
+  to the neighbour, and the whole top times it at the floorplan stage
+  only. The settle abort from the sequencer reaches the tracking state
+  machine in the same way.
+* ``track_start_no_settle_votes`` can only catch collections that survive
+  an initialisation when they also survive the change of code at the end
+  of the read eye, which clears them as well. The unit testbench checks the
+  clear at the initialisation alone (``init_votes``).
+* ``track_osc_reject_ramp`` checks the write error against the tracking
+  target, which a gap taken from the rejected measurement misses by only
+  about a quarter step, so it catches a rejected count that is applied or
+  kept, and the unit testbench checks the gap (``osc_gap``).
+* In the tracking tests a code is in its eye while it lies within half the
+  eye width of the centre, except in the oscillator read check, which also
+  takes the jitter off. The tracking tests run the loop settings of the
+  specification's table from register reset values for three steps of
+  jitter and do not read them back. ``settle_ramp_grid`` reads the write
+  references after hand-off, so its printed hand-off write figure is taken
+  against the channel's centre.

@@ -69,8 +69,10 @@ only inside an update window that the controller grants.
   learned in settle's own rounds, because drift over the stop is unknown. A
   settle round takes a saturated lane's centre at least two steps from its
   code, so a one-step channel follows a drift of two steps a round. The
-  write loop learns its rate from settle's two counts whenever the first
-  gives none.
+  passes that write the hand-off targets after the rounds take reads of
+  their own. The write loop learns its rate from settle's two counts
+  whenever the first gives none. Tracking started without settle
+  initialises the loop and clears the collections.
 - Read tracking from edge votes on the controller's traffic. A lane is
   measured once its collection holds a fixed power-of-two number of votes,
   with the votes' age in the prediction. The phase is kept per lane and the
@@ -137,14 +139,15 @@ last documentation changes (155 checks passed, 0 failed), except where the row s
 | The same with `LATENCY` one beat above or below the round trip, and a glitch before the preamble, 20 channels | gate the programmed fraction before the preamble, or the group failed | none off and none failed with `LATENCY` off by a beat; with the glitch before the one-clock preamble and a pattern that ends inside the burst, 80 of 80 groups took the glitch, as the specification allows for such a pattern (missed, listed) | `make test` (gate_probe_latency) |
 | A glitch before the one-clock and two-clock preambles with a pattern one beat past the burst, `LATENCY` a beat low, exact and a beat high, 16 channels | gate the programmed fraction before the preamble, or the group failed | 640 groups, none off the preamble, none failed, none took the glitch | `make test` (gate_probe_burst_end) |
 | A glitch of 1 UI, 1 or 2 UI before the two-clock preamble, before about half of the bursts, a pattern one beat past the burst, 3 reads, 4 channels on the default build and 4 on the one-rank build | gate the programmed fraction before the preamble, or the group failed | 160 and 16 groups, none off the preamble, none failed | `make test` (gate_glitch_intermittent, corner_one_rank) |
-| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000, the test's channel | within 3 fine steps | 2.55 read and 1.55 write with three steps of jitter, 2.54 and 2.54 with one step, no lane over | `make test` (track_target, track_target_low_jitter) |
+| Tracking error, ramp of 1 step per 4,000 clocks, grants every 8,000, the test's channel | within 3 fine steps | 2.74 read and 1.74 write with three steps of jitter, 2.54 and 2.54 with one step, no lane over | `make test` (track_target, track_target_low_jitter) |
 | Tracking error over 24 further channels, rising and falling ramps from a drawn phase against the grant grid | within 3 fine steps | read 2.38 to 4.47, over in 31 of 48 runs; write within (worst 2.80) (missed, listed) | `make sweep-tracking` (design before the restart change) |
-| Tracking under ramps at four phases against the grant grid, a traffic gap, a late grant and uneven traffic | within 3 fine steps | ramps 2.45 to 4.05 (missed, listed per test); traffic gap 2.50, late grant 2.75; uneven traffic 3.50 (missed); over 6 further channels each: gap 2.50 to 3.51, late grant 2.75 to 3.76, uneven traffic 3.50 to 4.50, late ramps 2.46 to 4.01 (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix), `make sweep-scenarios` |
-| Restarts of tracking: under a running ramp (slow grants, and on a channel of one step), and after the drift came to rest over a stop of 45,000 and 65,000 clocks | within 3 fine steps after the restart, no code out of its eye | under the ramp 2.50 read and 1.50 write after the restart with slow grants (3.50 before its stop, missed), 2.95 and 1.65 on one step; after a rest 2.00 read and 0.00 write, settle reports settled, no code out of its eye | `make test` (track_restart_slow, track_stop, abort_track, track_restart_hold) |
-| Restarts after 12 stops of 300 to 100,000 clocks, with the drift at rest, running on or reversed, prompt grants and grants every 8,000 clocks | within 3 fine steps after the restart, no code out of its eye | worst 2.87 read and 1.67 write, every settle reported settled, no code out of its eye | `make test` (track_restart_probe_short, track_restart_probe_long, track_restart_probe_reverse, track_restart_probe_grid) |
-| Restarts under a ramp of one step per 4,000 clocks that runs on through the stop, grants every 8,000 clocks, stops of 5,000 to 30,000 clocks 40,000 to 48,000 clocks after the hand-off, 6 channels with the restart's settle on the grid and 4 with prompt grants during it | within 3 fine steps after the restart, no code out of its eye | on the grid 3.05 read on two lanes of one channel, the channel's own tracking miss before its stop (missed, listed), and 2.06 write, with prompt settle grants 2.44 read and 2.56 write, settle reports settled, no code out of its eye after the hand-off | `make test` (track_restart_ramp_grid, track_restart_ramp_prompt) |
-| The same restart on 3 channels of one step of jitter, and a program's settle under a ramp that starts with it on 3 channels each of one and three steps, grants every 8,000 clocks | within 3 fine steps from the hand-off (write codes from the first tracking window), no code out of its eye | restart 2.23 read and 1.73 write; settle 2.54 read and 1.54 write with three steps, 2.06 and 2.06 with one step; settle reports settled | `make test` (track_restart_ramp_grid_one_step, settle_ramp_grid, settle_ramp_grid_one_step) |
+| Tracking under ramps at four phases against the grant grid, a traffic gap, a late grant and uneven traffic | within 3 fine steps | ramps 2.45 to 4.05, traffic gap 3.50, late grant 3.75, uneven traffic 3.50 (missed, listed per test); over 6 further channels each: gap 2.50 to 3.50, late grant 2.75 to 3.75, uneven traffic 3.50, late ramps 2.45 to 4.00 (missed) | `make test` (track_ramp_*, track_traffic_gap, track_late_grant, track_traffic_mix), `make sweep-scenarios` |
+| Restarts of tracking: under a running ramp (slow grants, and prompt grants), and after the drift came to rest over a stop of 45,000 and 65,000 clocks | within 3 fine steps after the restart, no code out of its eye | under the ramp 2.50 read and 1.51 write after the restart with slow grants (2.51 and 1.51 before its stop), 1.77 and 2.30 with prompt grants; after a rest 2.00 read and 0.00 write, settle reports settled, no code out of its eye | `make test` (track_restart_slow, track_stop, abort_track, track_restart_hold) |
+| Restarts after 12 stops of 300 to 100,000 clocks, with the drift at rest, running on or reversed, prompt grants and grants every 8,000 clocks | within 3 fine steps after the restart, no code out of its eye | worst 3.03 read on one lane after a stop of 2,000 clocks under a falling drift and prompt grants (missed, listed), otherwise within 2.75 read, and 1.80 write; every settle reported settled, no code out of its eye | `make test` (track_restart_probe_short, track_restart_probe_long, track_restart_probe_reverse, track_restart_probe_grid) |
+| Restarts under a ramp of one step per 4,000 clocks that runs on through the stop, grants every 8,000 clocks, stops of 5,000 to 30,000 clocks 40,000 to 48,000 clocks after the hand-off, 6 channels with the restart's settle on the grid and 4 with prompt grants during it | within 3 fine steps after the restart, no code out of its eye | on the grid 2.55 read and 2.05 write, with prompt settle grants 2.44 read and 2.05 write, settle reports settled, no code out of its eye after the hand-off | `make test` (track_restart_ramp_grid, track_restart_ramp_prompt) |
+| The same restart on 3 channels of one step of jitter, and a program's settle under a ramp that starts with it on 3 channels each of one and three steps, grants every 8,000 clocks | within 3 fine steps from the hand-off (write codes from the first tracking window), no code out of its eye | restart 1.73 read and 1.73 write; settle 2.53 read and 1.54 write with three steps, 2.06 and 2.06 with one step; settle reports settled | `make test` (track_restart_ramp_grid_one_step, settle_ramp_grid, settle_ramp_grid_one_step) |
 | The same five restart and settle ramp tests on the one-rank, four-group build, 2 channels each | as above | passed | `make test` (corner_one_rank_ramp) |
+| Tracking started without settle after a program that ran settle, with the read centres moved 6 steps either way and retrained; without settle after a read eye; an oscillator count rejected in every group of a rank under the write ramp | codes within the tracking target from the first window, no code moved two steps off a centre it sat on, the reject reported and the write error within 3 fine steps | 2.00 read in each, write 2.01 before and after the reject | `make test` (track_start_after_settle, track_start_after_settle_mirror, track_start_no_settle_votes, track_osc_reject_ramp) |
 | Abort in each of the six steps, early, in the middle and in the exit range, on both ranks, then a full rerun | outcome as specified, rerun on target | passed | `make test` (abort_table to abort_write_eye, abort_early, abort_middle, abort_exit) |
 | Abort at every clock of a table step with an exit range, abort and timeout of settle among back-to-back reads, a table PRE with COL bits | exit range not sent again once run, no command after the stop, PRE not widened | passed | `make test` (abort_exit_range, settle_stop_reads, table_precharge) |
 | Table commands with random values in every field that their type ignores, 24 rounds on both ranks | each command as its type specifies | 752 commands, passed | `make test` (table_fields) |
@@ -158,7 +161,7 @@ last documentation changes (155 checks passed, 0 failed), except where the row s
 | CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 50 minutes 36 seconds, 241 CPU-minutes (user plus system), from an empty compiler cache beside a layout job and other simulations (missed in that run, listed) | `bash .ci/run` |
 | Cells, default build | | 496,869 cells, 11 fakeram7_256x32 macros, 68,301 um2 | `make synth` (synthesis report) |
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +452 ps worst setup slack, 2.33 ns minimum period; phyupd_ack path +1,220 ps, ledger head +1,529 ps | `make synth` (floorplan report) |
-| Routed layout of every unit alone at the layout size, with the port delays of the present constraints (gly_trk from the design before the present settle rules, not laid out since, listed) | every net routed, no router DRC violation, no negative slack at either corner | all eight met: 0 violations, 0 unrouted nets; slow corner setup +251 (gly_seq), +900 (gly_lvl), +238 (gly_cmd), +438 (gly_eye), +90 (gly_regs), +161 (gly_trk), +109 (gly_upd) and +62 ps (gly_cmp), hold +30, +34, +51, +66, +45, +24, +33 and +33 ps; fast corner setup +502, +1,347, +503, +596, +428, +994, +451 and +424 ps, hold +17, +21, +23, +18, +5, +20, +21 and +16 ps | `make pnr` |
+| Routed layout of every unit alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all eight met: 0 violations, 0 unrouted nets; slow corner setup +251 (gly_seq), +900 (gly_lvl), +238 (gly_cmd), +438 (gly_eye), +90 (gly_regs), +164 (gly_trk), +109 (gly_upd) and +62 ps (gly_cmp), hold +30, +34, +51, +66, +45, +35, +33 and +33 ps; fast corner setup +502, +1,347, +503, +596, +428, +1,014, +451 and +424 ps, hold +17, +21, +23, +18, +5, +10, +21 and +16 ps | `make pnr` |
 | Cells, layout-size top | | 143,778 cells, 8 fakeram7_256x32 macros, 21,366 um2 | `make netlist` (synthesis step) |
 | Netlist of the layout-size top from X | control outputs known after reset | passed, 65 clocks checked | `make netlist` |
 | Smoke test on the netlist | passes | passed, read eye of rank 0 in 18,657 clocks, worst read-centre miss 1 fine step | `make netlist` |
