@@ -413,15 +413,15 @@ Weaknesses
   ``settle_offset``.
 * A count read through a lane outside its eye passes ``OSC_BOUND`` in most
   cases, and in settle its target is applied in full.
-* The CPU time of ``bash .ci/run`` moves with the host and the load. The
-  last run, on a clean clone of the present design with 8 cores, an empty
-  compiler cache and an empty home, printed 155 passed and 0 failed and took
-  50 minutes 36 seconds and 241 CPU-minutes (user plus system). It shared the
-  machine with a gly_trk layout in routing and two stray simulations, and
-  the kernel was reclaiming memory, so it misses the aim of about 30 minutes
-  and the budget of 150 CPU-minutes. The previous design, with about 11
-  CPU-minutes fewer tests, took 22 minutes 24 seconds and 132 CPU-minutes
-  with nothing else running. It has not been run on 2 cores.
+* ``bash .ci/run`` misses its budget of 150 CPU-minutes. The last run, on
+  a clean clone of the present design with 8 cores, an empty compiler cache
+  and an empty home and nothing else running, printed 158 passed and 0
+  failed and took 25 minutes 43 seconds and 156 CPU-minutes (user plus
+  system). The top-level simulations take about 77 of those minutes, the
+  longest ``track_restart_ramp_grid`` with 4. An earlier design, whose
+  tests took about 14 CPU-minutes less, took 132 CPU-minutes in the same
+  kind of run, and the rest of the growth has not been traced. It has not
+  been run on 2 cores, where it needs at least 78 minutes.
 * A stop of tracking behind a ``CTRL.APPLY`` request that is never granted is
   checked at the top level by ``stop_apply_withheld`` with the test's own
   timing of the grants, and in the update and sequencer unit testbenches.

@@ -125,7 +125,7 @@ testbenches whose runs take seconds at `-O0` throughout.
 ## Measured results
 
 Figures from one `bash .ci/run` on a clean clone of the design before its
-last documentation changes (155 checks passed, 0 failed), except where the row says otherwise.
+last documentation changes (158 checks passed, 0 failed), except where the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -158,7 +158,7 @@ last documentation changes (155 checks passed, 0 failed), except where the row s
 | Line and branch coverage of the design | at least 90% | 98.1% of lines, 99.4% of branches | `make coverage` |
 | Cover points of the test plan | all reached | 11 of 11 (tests listed as failing are not asked for the every-test point) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, 0 waived | `make mutants` |
-| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 50 minutes 36 seconds, 241 CPU-minutes (user plus system), from an empty compiler cache beside a layout job and other simulations (missed in that run, listed) | `bash .ci/run` |
+| CI run, 8 cores | about 30 minutes, at most 150 CPU-minutes | 25 minutes 43 seconds, 156 CPU-minutes (user plus system), from an empty compiler cache with nothing else running (CPU budget missed, listed) | `bash .ci/run` |
 | Cells, default build | | 496,869 cells, 11 fakeram7_256x32 macros, 68,301 um2 | `make synth` (synthesis report) |
 | Clock, slow corner, floorplan stage, default build | 2.78 ns | +452 ps worst setup slack, 2.33 ns minimum period; phyupd_ack path +1,220 ps, ledger head +1,529 ps | `make synth` (floorplan report) |
 | Routed layout of every unit alone at the layout size, with the port delays of the present constraints | every net routed, no router DRC violation, no negative slack at either corner | all eight met: 0 violations, 0 unrouted nets; slow corner setup +251 (gly_seq), +900 (gly_lvl), +238 (gly_cmd), +438 (gly_eye), +90 (gly_regs), +164 (gly_trk), +109 (gly_upd) and +62 ps (gly_cmp), hold +30, +34, +51, +66, +45, +35, +33 and +33 ps; fast corner setup +502, +1,347, +503, +596, +428, +1,014, +451 and +424 ps, hold +17, +21, +23, +18, +5, +10, +21 and +16 ps | `make pnr` |
